@@ -579,7 +579,7 @@ backpressure. A pulse field is high for one cycle.
      - the segment being received, for the blanked counts
    * - ``feed_evt_t``
      - sts_feed to csr, fp
-     - underrun, length, start error, drain, done, window base, fraction sums
+     - underrun, length, drain, flush request, done, window base, fraction sums
    * - ``bank_t``, ``bank_rd_t``, ``bank_rel_t``
      - sts_corr and seg_comb
      - bank ready, random read with ``BANK_RD_LAT`` latency, release

@@ -259,7 +259,6 @@ package cuwb_pkg;
   typedef struct packed {
     logic underrun;
     logic length_err;
-    logic start_err;
     logic draining;
     logic flush_req;
     logic done;
