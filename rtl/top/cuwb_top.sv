@@ -169,6 +169,7 @@ module cuwb_top
     .i_cfg     (cfg),
     .i_pre_cir (pre_cir),
     .i_sts_cir (sts_cir),
+    .i_acq_evt (acq_evt),
     .i_sfd_evt (sfd_evt),
     .i_feed_evt(feed_evt),
     .i_fe_evt  (fe_evt),
