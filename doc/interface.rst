@@ -310,8 +310,8 @@ clears it stays set.
      - SFD_MATCH
      - the SFD matched
 
-After any abort every unit is idle within 16 cycles and ``STATUS.BUSY`` is
-clear from then on.
+After any abort every unit is idle within 16 cycles of the abort, and
+``STATUS.BUSY`` clears in the cycle after the last unit is idle.
 
 Requests that meet
 ------------------

@@ -51,7 +51,6 @@ package cuwb_pkg;
   localparam int ACC_W = 24;
   localparam int PULSE_SPACING = 8;
   localparam int STS_LANES = 32;
-  localparam int PULSE_W = 16;
 
   // combining
   localparam int COH_W = 27;

@@ -1,0 +1,27 @@
+export DESIGN_NAME = cuwb_top
+export DESIGN_NICKNAME = cuwb
+export PLATFORM = asap7
+
+export SYN_SRC := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))..
+export VERILOG_FILES = $(addprefix $(SYN_SRC)/,$(shell $(SYN_SRC)/scripts/flist rtl/cuwb.f)) \
+  $(SYN_SRC)/syn/fakeregfile_128x64.sv
+export VERILOG_DEFINES = -D CUWB_ASAP7_MACROS
+export SDC_FILE = $(SYN_SRC)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_HIERARCHICAL = 1
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
