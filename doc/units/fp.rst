@@ -1,0 +1,410 @@
+cuwb_fp first-path unit
+=======================
+
+``cuwb_fp`` evaluates a CIR stream of tap powers. It runs once for every
+preamble pass from ``cuwb_sfd`` and once per packet on the final STS CIR from
+``cuwb_seg_comb``. While a pass streams in, the unit compresses every power to
+a 16-bit code, keeps the codes of the search span in a 256-entry flop array,
+builds a cumulative log-power histogram of the noise region and tracks the
+peak. When the last tap has been taken, a fixed sequence computes the noise
+floor as a quantile of the histogram, forms the detection threshold, finds the
+first path by a parallel search back from the peak, moves to the local maximum
+of that path and interpolates its position to 1/64 tap with a sequential
+divider. A preamble pass yields the preamble first-path tap. The STS pass
+yields the packet result: first-path tap and fraction, timestamp, powers,
+noise floor, quality and the no-first-path and consistency flags.
+
+The arithmetic below is exact. Divisions are integer divisions of
+non-negative values (floor), and a shift right of a non-negative value is a
+floor.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``i_ctrl``
+     - in
+     - ``ctrl_t``
+     - ``arm`` starts a packet, ``abort`` ends it
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - active configuration, stable from ``arm`` to the end of the packet
+   * - ``i_pre_cir``
+     - in
+     - ``cir_t``
+     - preamble pass, taps in any order
+   * - ``i_sts_cir``
+     - in
+     - ``cir_t``
+     - STS pass, taps 0 to 255 in ascending order
+   * - ``i_acq_evt``
+     - in
+     - ``acq_evt_t``
+     - ``blk_start`` publishes a pending preamble result
+   * - ``i_sfd_evt``
+     - in
+     - ``sfd_evt_t``
+     - ``match`` freezes the preamble first path
+   * - ``i_feed_evt``
+     - in
+     - ``feed_evt_t``
+     - ``win_base``, ``frac_sum`` and ``frac_rmarker`` for the timestamp
+   * - ``i_fe_evt``
+     - in
+     - ``fe_evt_t``
+     - ``slip`` for the timestamp
+   * - ``o_pre_fp``
+     - out
+     - ``pre_fp_t``
+     - preamble first path ``F``
+   * - ``o_res``
+     - out
+     - ``fp_res_t``
+     - packet result and ``idle``
+
+A pass is the sequence of valid taps from the tap with ``first`` set to the tap
+with ``last`` set. Taps may be separated by cycles with ``valid`` low. Every
+tap address of the pass appears exactly once. The two inputs are never valid
+in the same cycle, and a pass never starts while the unit is receiving or
+evaluating the previous one. Assertions check these two rules and the number
+of span taps in each pass.
+
+Power code
+----------
+
+Every tap power ``x`` (unsigned, up to 54 bits) is stored as a 16-bit code
+with a 6-bit exponent field ``E`` (bits 15:10) and a 10-bit mantissa field
+``M`` (bits 9:0). Powers below 1,024 are stored unchanged (``E = 0``). For
+larger powers, with ``e = floor(log2(x))``, the code has ``E = e - 9`` and
+``M = floor(x / 2^(e-10)) - 1024``, so the mantissa is truncated. The code is
+monotonic in ``x``, and a comparison of codes is used wherever powers are
+compared. The value of a code is
+
+``lin(E, M) = M`` for ``E = 0``, and ``(1024 + M) * 2^(E-1)`` otherwise.
+
+``pack(x)`` denotes this conversion below. The results ``fp_pow``,
+``peak_pow`` and ``noise`` are codes in this format.
+
+Pass geometry
+-------------
+
+Each tap address is mapped to a span index ``i = addr - B``. A tap is in the
+span if ``0 <= i < SL``. For the preamble, ``N = 2 * CODE_LEN * SPREAD``,
+``Q = floor(N / 4)`` and ``P = min(256, Q)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Quantity
+     - Preamble pass
+     - STS pass
+   * - peak region
+     - taps ``P`` to ``P + H - 1``, ``H = floor(P / 4)``
+     - not used
+   * - span base ``B``
+     - ``max(0, P + H - 256)``
+     - 0
+   * - span length ``SL``
+     - ``P + H - B``
+     - 256
+   * - noise region
+     - taps ``P + Q`` to ``P + 3*Q - 1``
+     - taps ``NS`` to 255, ``NS = min(224, max(192, WIN_PRE + 160))``
+
+The preamble span therefore holds the taps before the peak (all ``P`` of them
+while ``P + H <= 256``) and the peak region. The preamble noise region is the
+half of the circle opposite the peak, and it never overlaps the span. At
+``N = 1,024`` the span is taps 64 to 319 and the noise region taps 512 to
+1,023.
+
+Stream processing
+-----------------
+
+The following state is cleared by the first tap of a pass and updated by every
+tap.
+
+Span array
+   Entry ``i`` receives ``pack(x)`` of the span tap with index ``i``.
+   Entries at ``SL`` and above are ignored by the search.
+
+Histogram
+   A noise-region tap falls into bin ``bin = min(63, floor(code / 512))``, so
+   a bin is half an octave. The histogram is kept in cumulative form:
+   ``C[b]`` counts the noise-region taps of the pass with ``bin <= b``.
+   ``C[63]`` is the number of noise taps ``K``.
+
+Peak
+   The peak is the span entry with the largest code. Among equal codes the
+   lowest span index wins. Its index is ``pk`` and its code ``peak_pow``.
+
+Consistency window
+   In the STS pass, ``w`` is the largest code among taps ``WIN_PRE - 1``,
+   ``WIN_PRE`` and ``WIN_PRE + 1`` that exist (0 to 255).
+
+Noise floor
+-----------
+
+The noise floor is the ``QUANTILE / 64`` quantile of the noise-region powers,
+interpolated linearly inside its histogram bin.
+
+#. ``k = floor(K * QUANTILE / 64)``, the rank of the quantile tap counted from
+   zero.
+#. ``b`` is the lowest bin with ``C[b] > k``.
+#. ``lo = C[b-1]`` (zero for ``b = 0``), ``cnt = C[b] - lo`` and
+   ``r = k - lo``.
+#. ``noise = 512 * b + floor((2*r + 1) * 256 / cnt)``.
+
+The result is a power code. Its linear level is ``lin(noise)``. Because
+``r < cnt``, the fraction is below 512 and ``noise`` stays inside bin ``b``.
+If ``K`` is zero, ``noise`` is zero. On white Gaussian noise the estimate
+follows the order statistic of rank ``k`` among ``K`` exponential powers. At
+the default ``QUANTILE`` with ``K = 64`` its expectation is 0.717 times the
+mean power, not ``ln 2``.
+
+Threshold
+---------
+
+.. code-block:: text
+
+   thr = max(pack(floor(lin(noise) * NOISE_FACTOR / 8)),
+             pack(floor(lin(peak_pow) * PEAK_FRAC / 256)))
+
+``NOISE_FACTOR`` is unsigned with three fraction bits (1/8 step) and applies to
+the quantile, not to the mean. ``PEAK_FRAC`` is unsigned in units of 1/256.
+
+Search
+------
+
+#. ``above[i]`` is set when ``i < SL`` and ``span[i] >= thr``.
+#. ``run[i]`` is set when ``i <= pk`` and ``above`` is set at every index from
+   ``i`` to ``i + RUN_LEN - 1``. An index of 256 or more counts as not set.
+#. The run start ``s`` is the lowest ``i`` with ``run[i]`` set.
+#. ``no_fp`` is set when ``peak_pow < thr`` or no ``run[i]`` is set.
+#. ``desc[i]`` is set when ``i = SL - 1`` or ``span[i+1] <= span[i]``. The
+   first-path tap ``j`` is the lowest ``i >= s`` with ``desc[i]`` set, the
+   top of the rising edge that starts at the run. It never lies beyond
+   ``pk``.
+
+The first-path power is ``fp_pow = span[j]``.
+
+Sub-tap interpolation
+---------------------
+
+A parabola through the linear powers ``a = span[j-1]``, ``b = span[j]`` and
+``c = span[j+1]`` gives the offset ``(c - a) / (2 * (2b - a - c))`` of its
+vertex from tap ``j``. The arithmetic is done on the mantissas of ``a``, ``b``
+and ``c`` aligned to the exponent of ``b``. For a code with fields ``E`` and
+``M``, ``mant = M`` and ``sh = 0`` if ``E = 0``, otherwise ``mant = 1024 + M``
+and ``sh = E - 1``.
+
+#. ``s_b`` is ``sh`` of ``b``. For each of ``a``, ``b`` and ``c``,
+   ``v = mant >> (s_b - sh)``. The codes of ``a`` and ``c`` never exceed that
+   of ``b``, so the shift is not negative, and ``v_b`` is exact.
+#. ``den = 2*v_b - v_a - v_c`` and ``mag = |v_c - v_a|``. ``den`` is at least
+   1 because ``v_a < v_b`` and ``v_c <= v_b``.
+#. ``q = floor((64*mag + den) / (2*den))``, between 0 and 32.
+#. ``pos = 64*j + q`` if ``v_c >= v_a``, otherwise ``pos = 64*j - q``.
+
+If ``j = 0`` or ``j = SL - 1``, the interpolation is skipped and
+``pos = 64*j``. The STS first path is ``fp_tap = floor(pos / 64)`` and
+``fp_frac = pos mod 64``, so that its position is ``fp_tap + fp_frac / 64``
+taps (1/64 tap is 15.65 ps).
+
+Preamble result
+---------------
+
+A preamble pass with a first path produces ``B + j``, the local-maximum tap
+without interpolation. It becomes pending in the cycle after completion and
+replaces any result still pending. A pass with ``no_fp`` leaves the pending
+result as it was.
+
+A pending result is published in the first cycle with
+``i_acq_evt.blk_start`` and clears the pending flag. ``i_sfd_evt.match``
+freezes the published value ``F``, including a publication in the same cycle.
+If nothing has been published by then, ``F = P``. ``o_pre_fp.valid`` is high
+from the cycle after the match until the next ``arm`` or ``abort``, and
+``o_pre_fp.tap`` carries ``F`` while it is high. A pass in progress at the
+match is evaluated but not published.
+
+The preamble search assumes a code with ideal periodic autocorrelation, as
+the ternary preamble codes of IEEE 802.15.4 have. With any other code the
+periodic sidelobes of the strongest path appear in the preamble CIR, and a
+sidelobe above the threshold is reported as an early path.
+
+STS result
+----------
+
+Timestamp
+   ``ts_rel`` is the sample index, counted from chip 0 at the ADC, at which
+   the first path of the RMARKER arrived, in 1/64 sample (1/128 chip). It is
+   a signed 40-bit value:
+
+   .. code-block:: text
+
+      ts_rel = 64 * (W0 - 2*STS_OFFSET + fp_tap + slip) + fp_frac + ft
+      ft     = floor((frac_sum + 128*U) / (256*U)) - floor((frac_rmarker + 2) / 4)
+      U      = (SEG_COUNT_M1 + 1) * SEG_LEN
+
+   ``W0`` is ``i_feed_evt.win_base``. ``slip`` is ``i_fe_evt.slip`` in the
+   cycle of the first ``i_sfd_evt.match`` after ``arm`` (zero without a
+   match), which converts the aligned index at the RMARKER to the ADC index.
+   ``frac_sum`` and ``frac_rmarker`` are taken from ``i_feed_evt``, which
+   holds them from before the first STS tap. ``ft`` is the mean aligner
+   fraction over the ``64*U`` STS pulses minus the fraction at the RMARKER,
+   both rounded to 1/64 sample. An aligned sample ``L`` was taken at
+   transmitter time ``L + (frac - 128)/256``, so the STS CIR shows a path
+   late by the mean fraction, while the RMARKER fraction relates transmitter
+   time to the ADC at the RMARKER.
+
+Consistency
+   The window places the preamble first path at STS tap ``WIN_PRE``.
+   ``inconsistent`` is set when any of these holds:
+
+   * ``no_fp`` is set;
+   * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
+   * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``.
+
+Quality
+   The first-path SNR in quarter-dB. With ``LG(E, M) = 64*E + T[M >> 4]``,
+   ``D = LG(fp_pow) - LG(noise)`` and
+   ``quality = max(0, (771 * D + 2048) >> 12)`` (arithmetic shift). The
+   table entry is ``T[n] = floor(64 * log2(1 + (2n + 1) / 128) + 0.5)`` for
+   ``n`` from 0 to 63. ``LG`` is ``64 * (log2 x - 9)`` up to table error for
+   codes with ``E >= 1``. For ``E = 0`` it overstates small powers, which
+   arise only from inputs near zero. The factor 771 is
+   ``round(4096 * 4 * 10 * log10(2) / 64)``.
+
+When ``no_fp`` is set, ``fp_tap``, ``fp_frac``, ``fp_pow``, ``quality`` and
+``ts_rel`` are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field of ``o_res``
+     - Width
+     - Meaning
+   * - ``done``
+     - 1
+     - one-cycle pulse, every other field except ``idle`` is valid and holds until the next ``arm``
+   * - ``no_fp``
+     - 1
+     - no first path
+   * - ``inconsistent``
+     - 1
+     - STS and preamble first paths disagree
+   * - ``ts_rel``
+     - 40
+     - timestamp in 1/128 chip from chip 0, signed
+   * - ``fp_tap``, ``fp_frac``
+     - 8, 6
+     - first-path position in taps and 1/64 tap
+   * - ``fp_pow``
+     - 16
+     - first-path power code
+   * - ``peak_pow``
+     - 16
+     - peak power code
+   * - ``noise``
+     - 16
+     - noise floor power code
+   * - ``quality``
+     - 16
+     - first-path SNR in quarter-dB
+   * - ``pre_fp``
+     - 10
+     - preamble first path ``F`` from the freeze, zero before it
+   * - ``idle``
+     - 1
+     - no pass is being received or evaluated
+
+All fields except ``idle`` are cleared by ``arm``.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 58
+
+   * - Field
+     - Reset
+     - Scale
+     - Meaning
+   * - ``NOISE_FACTOR``
+     - 0x60
+     - 1/8
+     - noise threshold over the noise quantile (12.0)
+   * - ``PEAK_FRAC``
+     - 0x04
+     - 1/256
+     - threshold relative to the peak (1/64, -18.1 dB)
+   * - ``QUANTILE``
+     - 32
+     - 1/64
+     - noise quantile (the median)
+   * - ``RUN_LEN``
+     - 2
+     - taps
+     - consecutive taps at or above the threshold, 1 to 7
+   * - ``CONS_TAPS``
+     - 8
+     - taps
+     - largest accepted STS to preamble first-path distance
+   * - ``CONS_POW``
+     - 0x40
+     - 1/256
+     - least accepted STS power at the preamble first path, relative to ``fp_pow``
+
+The reset values follow from white Gaussian noise, where a tap power is
+exponential with mean ``m`` and median ``0.69 m``. The default threshold is
+``12.0 * 0.69 m = 8.3 m``. The STS taps of different indices use disjoint
+samples and are independent, so a run of two noise taps above it appears
+among the 255 run positions with probability ``255 * exp(-16.6)``, about
+1.6e-5 per packet. A noise estimate 1.5 dB low still keeps this under 0.3%.
+A first path at 15 dB SNR lies 5.8 dB above the default threshold. The peak
+fraction of -18.1 dB lies 6 dB below a first path 12 dB under the strongest
+path. ``CONS_POW`` of -6 dB tolerates a preamble first path one tap off the
+STS local maximum.
+
+Timing
+------
+
+Cycle 0 is the cycle in which the last tap of a pass is valid at the input.
+The figures are fixed and do not depend on the data or the configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - STS ``o_res.done`` and ``o_res.idle`` high again
+     - 58
+   * - preamble evaluation complete and ``o_res.idle`` high again
+     - 36
+   * - preamble result pending, publishable by ``blk_start``
+     - 37
+
+A preamble pass therefore publishes at a block start that comes at least 37
+cycles after its last tap. ``o_res.idle`` is low from the cycle after the
+first tap of a pass is valid at the input until the figures above.
+
+Arm and abort
+-------------
+
+``arm`` clears the results, the pending and published preamble first path,
+the freeze and the latched slip. ``abort`` stops any pass or evaluation at
+once and clears the pending result and the freeze, so ``o_pre_fp.valid``
+falls and ``o_res.idle`` is high in the cycle after the abort. Neither
+produces ``done``. A pass that starts after the abort is processed normally.
+Taps that arrive after an abort without a new first tap are ignored.
