@@ -1,0 +1,7 @@
+rtl/fe/cuwb_fe_sine_rom.sv
+rtl/fe/cuwb_fe_blank_dc.sv
+rtl/fe/cuwb_fe_nco.sv
+rtl/fe/cuwb_fe_derot.sv
+rtl/fe/cuwb_fe_align.sv
+rtl/fe/cuwb_fe_delay.sv
+rtl/fe/cuwb_fe.sv
