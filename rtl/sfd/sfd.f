@@ -1,0 +1,5 @@
+rtl/sfd/cuwb_sfd_pow.sv
+rtl/sfd/cuwb_sfd_cir.sv
+rtl/sfd/cuwb_sfd_despread.sv
+rtl/sfd/cuwb_sfd_match.sv
+rtl/sfd/cuwb_sfd.sv
