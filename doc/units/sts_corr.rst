@@ -1,0 +1,178 @@
+cuwb_sts_corr STS correlator
+============================
+
+``cuwb_sts_corr`` correlates the delayed sample stream with the STS pulse
+polarities and accumulates one 256-tap complex CIR per segment. Pulses are 8
+chips apart and every window is 128 chips long, so 16 pulses are open in every
+cycle. The unit has 32 lanes, one per sample of the pair and per open pulse,
+and every lane adds or subtracts one sample per cycle. Lane ``(s, k)`` with
+``s`` in 0 to 1 and ``k`` in 0 to 15 owns taps ``16*k + 2*i + s`` for ``i``
+from 0 to 7, in a private file of eight accumulators per bank. The pulse in
+lane ``k`` has passed ``8*k`` to ``8*k + 7`` chips of its window, so a lane
+file entry is revisited every eight chips.
+
+There are two banks. Segment ``g`` uses bank ``g mod 2``, and each lane writes
+the bank of its own pulse, so the tail of a segment and the head of the next
+one may overlap for any gap. When the last pulse of a segment has left the
+last lane, the bank is handed to ``cuwb_seg_comb``, which reads it at random
+and releases it.
+
+``x[j]`` below is sample ``j`` of ``i_smp`` (``s0`` of chip ``c`` is sample
+``2*c``, ``s1`` sample ``2*c + 1``). A sample whose chip never appears on a
+valid cycle of ``i_smp`` (skipped by an insert) is zero. Arithmetic is exact
+two's complement with no rounding.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 16 58
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``i_ctrl``
+     - in
+     - ``ctrl_t``
+     - ``arm`` starts a packet, ``abort`` ends it
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - ``seg_count_m1`` only
+   * - ``i_smp``
+     - in
+     - ``smp_t``
+     - sample stream delayed by ``STS_DELAY``
+   * - ``i_pulse``
+     - in
+     - ``pulse_t``
+     - one pulse, in the cycle of the stream chip it is due on
+   * - ``o_bank``
+     - out
+     - ``bank_t``
+     - ``ready`` for one cycle with ``bank``, ``seg`` and ``last_seg``
+   * - ``i_bank_rd``
+     - in
+     - ``bank_rd_t``
+     - tap read request
+   * - ``o_bank_rd_data``
+     - out
+     - ``acc_cplx_t``
+     - tap value, ``BANK_RD_LAT`` (2) cycles after the request
+   * - ``i_bank_rel``
+     - in
+     - ``bank_rel_t``
+     - releases a handed bank
+   * - ``o_idle``
+     - out
+     - 1 bit
+     - no packet in progress
+
+Pulse placement
+---------------
+
+Pulse ``(g, n)`` has its window start at sample
+``W = W0 + 2*(g*(S + G) + 8*n)`` (interface specification, STS window), and
+``cuwb_sts_feed`` delivers it on the first valid stream cycle whose chip
+reaches or passes ``floor(W/2)``, with ``odd = W mod 2``. Because ``S`` and
+``G`` are multiples of 8 chips, every window of a packet starts on the same
+chip phase modulo 8. The correlator does not receive ``W`` and rebuilds the
+placement from arrival times:
+
+#. The first pulse accepted after ``arm`` sets the packet parity
+   ``q = odd`` and the grid phase ``ph = (c_a + q) mod 8``, where ``c_a`` is
+   the chip of its arrival cycle. ``odd`` of every later pulse must equal
+   ``q`` (assertion).
+#. On every valid cycle with chip ``c`` the position is
+   ``e = (c - ph) mod 8``. A slot opens in a valid cycle whose position is
+   lower than that of the previous valid cycle. In the arrival cycle of the
+   grid-setting pulse the previous position is taken as 7, so the first slot
+   opens at once when ``q = 0`` and in the next valid cycle when ``q = 1``.
+#. The start chip of a slot is ``b = c_o - e_o``, with ``c_o`` and ``e_o``
+   the chip and position of the cycle in which it opens.
+#. A pulse goes into the first slot that opens in or after its arrival
+   cycle. Each slot takes one pulse. A pulse that arrives while another
+   pulse is already waiting for the same slot is discarded and contributes
+   nothing. Its ``last`` mark is not lost: the waiting pulse carries it from
+   then on, so the segment is still handed off.
+#. A pulse in the slot with start ``b`` has the effective window start
+   ``W' = 2*b - q``.
+
+The ``first`` mark is not used, because the written bits below take its
+place.
+
+Pulses are accepted only while ``o_idle`` is low, and not in the cycle of
+``arm`` or ``abort``. A pulse must come on a valid stream cycle (assertion).
+
+When the feed delivers every pulse on the valid cycle whose chip equals
+``floor(W/2)``, or on the next valid cycle when an insert skipped that chip,
+``W' = W`` for every pulse. The feed consumes late pulses without delivering
+them (see the ``cuwb_sts_feed`` chapter), so this holds in the block. A pulse
+delivered later than that is placed by the rules above as it comes, with a
+wrong ``W'``. If the grid-setting pulse is late, the whole packet is shifted.
+
+Accumulation
+------------
+
+With ``pol = +1`` for a polarity bit of 1 and ``-1`` for 0, bank ``B`` after
+the last pulse of segment ``g`` (``B = g mod 2``) holds, for tap ``k`` from 0
+to 255,
+
+.. code-block:: text
+
+   C_g[k] = sum over placed pulses p of segment g of pol_p * x[W'_p + k]
+
+per component, as a signed 24-bit value. A tap that no pulse reached is zero.
+In hardware a pulse of slot start ``b`` meets chip ``c`` in lane
+``k = floor((c - b)/8)``, entry ``i = (c - b) mod 8``, and adds the pair
+``(x[2*c - q], x[2*c + 1 - q])`` to taps ``2*(c - b)`` and ``2*(c - b) + 1``
+for ``c - b`` from 0 to 127. With ``q = 1`` the pair is the previous ``s1``
+and the current ``s0``, and the previous ``s1`` counts as zero unless the
+previous valid chip was ``c - 1``. A drop (valid low) leaves the lanes
+unchanged. After an insert the lanes follow the chip index, so the skipped
+chip contributes nothing and the lane entry of the skipped position is not
+touched. Note that with ``q = 1`` an insert that skips chip ``c`` also loses
+``s1`` of chip ``c - 1``, because that sample belongs to the pair of chip
+``c``. In the sum above, ``x[2*c - 1]`` is therefore zero for ``q = 1``
+whenever chip ``c`` does not appear, even if chip ``c - 1`` did.
+
+Every accumulator entry has a written bit. The bits of both banks are cleared
+at ``arm`` and ``abort``, and those of one bank when it is released. An entry
+whose bit is clear counts as zero, both as the addend of the next pulse and
+when it is read. This replaces a first-pulse write, which would be lost for
+the taps that an insert skips in the first pulse of a segment.
+
+A segment has at most 131,072 / 8 = 16,384 pulses and every sample lies
+within ±511, so ``|C_g[k]| <= 16,384 * 511 = 8,372,224 < 2^23``. The 24-bit
+accumulators therefore cannot overflow. An assertion checks every add, and
+another checks the sample range.
+
+Bank hand-off
+-------------
+
+The slot holding a pulse with ``last`` leaves lane 15 in the first valid cycle
+whose chip is at or past ``b + 128``. ``o_bank.ready`` is high for one cycle,
+3 cycles after the cycle in which ``i_smp`` carries that chip, with ``bank``
+and ``seg`` of that pulse and ``last_seg`` set when ``seg`` equals
+``SEG_COUNT - 1``. Every write of the bank has completed by then. The bank stays handed
+until ``i_bank_rel.release_bank`` names it. At the end of that cycle its
+written bits are cleared, and it may be written from the next cycle on. An
+assertion checks that no lane writes a handed bank. With segments of at least
+8,192 chips this leaves ``cuwb_seg_comb`` more than 8,000 cycles.
+
+A read request in cycle ``t`` (``i_bank_rd.en``) returns tap
+``i_bank_rd.tap`` of ``i_bank_rd.bank`` on ``o_bank_rd_data`` in cycle
+``t + 2``, as zero where the written bit is clear. Reads are accepted in any
+cycle and have no side effect. ``o_bank_rd_data`` is only meaningful for a
+handed bank.
+
+Control
+-------
+
+``arm`` and ``abort`` clear the slots, the grid, the lane pipelines, the bank
+states and all written bits at the end of their cycle. ``arm`` starts a packet
+and ``abort`` ends it. ``o_idle`` goes low in the cycle after ``arm``. It goes
+high in the cycle after the release of the bank of segment ``SEG_COUNT - 1``,
+or in the cycle after an ``abort``, and is high after reset.

@@ -1,0 +1,2 @@
+rtl/sts_corr/cuwb_sts_corr_lane.sv
+rtl/sts_corr/cuwb_sts_corr.sv

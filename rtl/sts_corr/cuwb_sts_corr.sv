@@ -1,0 +1,395 @@
+module cuwb_sts_corr
+  import cuwb_pkg::*;
+(
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // flush, most of the configuration, the high chip bits and the first mark are not needed
+    input  ctrl_t     i_ctrl,
+    input  cfg_t      i_cfg,
+    input  smp_t      i_smp,
+    input  pulse_t    i_pulse,
+    output bank_t     o_bank,
+    // reads have no side effect, so the enable is not needed
+    input  bank_rd_t  i_bank_rd,
+    // verilator lint_on UNUSEDSIGNAL
+    output acc_cplx_t o_bank_rd_data,
+    input  bank_rel_t i_bank_rel,
+    output logic      o_idle
+);
+
+  localparam int SLOTS = STS_LANES / 2;
+  localparam int ENTRIES = PULSE_SPACING;
+  localparam int ENTRY_W = $clog2(PULSE_SPACING);
+  localparam int SLOT_W = $clog2(SLOTS);
+
+  typedef struct packed {
+    logic valid;
+    logic pol;
+    logic [SEG_W-1:0] seg;
+    logic last;
+  } slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic bank;
+    logic [SEG_W-1:0] seg;
+    logic last_seg;
+  } handoff_t;
+
+  logic clear;
+
+  logic in_valid_r;
+  logic [ENTRY_W-1:0] in_chip_r;
+  smp_cplx_t in_s0_r;
+  smp_cplx_t in_s1_r;
+  logic in_pulse_r;
+  logic in_pol_r;
+  logic [SEG_W-1:0] in_seg_r;
+  logic in_last_r;
+  logic in_odd_r;
+
+  logic armed_r;
+  logic grid_r;
+  logic parity_r;
+  logic [ENTRY_W-1:0] phase_r;
+  logic [ENTRY_W-1:0] last_pos_r;
+  logic [ENTRY_W-1:0] prev_chip_r;
+  logic prev_seen_r;
+  smp_cplx_t prev_s1_r;
+  slot_t pending_r;
+  slot_t ring_r[SLOTS];
+
+  logic take;
+  logic set_grid;
+  logic parity;
+  logic [ENTRY_W-1:0] phase;
+  logic [ENTRY_W-1:0] pos;
+  logic [ENTRY_W-1:0] prev_pos;
+  logic step;
+  logic open_slot;
+  slot_t incoming;
+  slot_t slot_in;
+  slot_t pending_nxt;
+  logic adjacent;
+  smp_cplx_t pair[2];
+
+  logic lane_en_r;
+  logic [ENTRY_W-1:0] entry_r;
+  smp_cplx_t pair_r[2];
+
+  handoff_t handoff;
+  handoff_t handoff_r;
+  handoff_t ready_r;
+  logic [1:0] handed_r;
+  logic [1:0] last_bank_r;
+  logic [1:0] release_bank;
+
+  acc_cplx_t lane_acc[STS_LANES][2][ENTRIES];
+  logic lane_written[STS_LANES][2][ENTRIES];
+  logic [STS_LANES-1:0] lane_wr_en;
+  logic [STS_LANES-1:0] lane_wr_bank;
+
+  logic [SLOT_W+1:0] rd_lane;
+  acc_cplx_t rd_acc_r[ENTRIES];
+  logic [ENTRIES-1:0] rd_written_r;
+  logic [ENTRY_W-1:0] rd_entry_r;
+  acc_cplx_t rd_data_r;
+
+  assign clear = i_ctrl.arm || i_ctrl.abort;
+
+  // input stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      in_pulse_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_smp.valid;
+      in_pulse_r <= i_pulse.valid && !clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_chip_r <= i_smp.chip[ENTRY_W-1:0];
+    in_s0_r   <= i_smp.s0;
+    in_s1_r   <= i_smp.s1;
+    in_pol_r  <= i_pulse.pol;
+    in_seg_r  <= i_pulse.seg;
+    in_last_r <= i_pulse.last;
+    in_odd_r  <= i_pulse.odd;
+  end
+
+  // slot grid
+  always_comb begin
+    take      = in_pulse_r && armed_r;
+    set_grid  = take && !grid_r;
+    parity    = set_grid ? in_odd_r : parity_r;
+    phase     = set_grid ? in_chip_r + ENTRY_W'(in_odd_r) : phase_r;
+    pos       = in_chip_r - phase;
+    prev_pos  = set_grid ? ENTRY_W'(ENTRIES - 1) : last_pos_r;
+    step      = in_valid_r && (grid_r || set_grid);
+    open_slot = step && (pos < prev_pos);
+  end
+
+  // pulse placement, first come per slot
+  always_comb begin
+    incoming.valid = take;
+    incoming.pol = in_pol_r;
+    incoming.seg = in_seg_r;
+    incoming.last = in_last_r;
+
+    // a second pulse for one slot is dropped, but its last mark stays so the bank is still handed off
+    slot_in = pending_r.valid ? pending_r : incoming;
+    slot_in.last = slot_in.last || (incoming.valid && incoming.last);
+
+    if (open_slot) begin
+      pending_nxt = '0;
+    end else begin
+      pending_nxt = slot_in;
+    end
+
+    handoff.valid    = open_slot && ring_r[SLOTS-1].valid && ring_r[SLOTS-1].last;
+    handoff.bank     = ring_r[SLOTS-1].seg[0];
+    handoff.seg      = ring_r[SLOTS-1].seg;
+    handoff.last_seg = ring_r[SLOTS-1].seg == i_cfg.seg_count_m1;
+  end
+
+  // sample pair, odd windows take the previous s1
+  always_comb begin
+    adjacent = prev_seen_r && (in_chip_r - prev_chip_r == ENTRY_W'(1));
+    if (parity) begin
+      pair[0] = adjacent ? prev_s1_r : '0;
+      pair[1] = in_s0_r;
+    end else begin
+      pair[0] = in_s0_r;
+      pair[1] = in_s1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      grid_r    <= 1'b0;
+      pending_r <= '0;
+      ring_r    <= '{default: '0};
+      lane_en_r <= 1'b0;
+    end else begin
+      if (set_grid) begin
+        grid_r <= 1'b1;
+      end
+      pending_r <= pending_nxt;
+      if (open_slot) begin
+        ring_r[0] <= slot_in;
+        for (int slot = 1; slot < SLOTS; slot++) begin
+          ring_r[slot] <= ring_r[slot-1];
+        end
+      end
+      lane_en_r <= step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_seen_r <= 1'b0;
+    end else if (in_valid_r) begin
+      prev_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parity_r   <= 1'b0;
+      phase_r    <= '0;
+      last_pos_r <= '0;
+    end else begin
+      if (set_grid) begin
+        parity_r <= in_odd_r;
+        phase_r  <= phase;
+      end
+      if (step) begin
+        last_pos_r <= pos;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
+      prev_chip_r <= in_chip_r;
+      prev_s1_r   <= in_s1_r;
+    end
+    entry_r <= pos;
+    pair_r  <= pair;
+  end
+
+  // lane s*16 + k owns taps 16k + 2i + s
+  for (genvar lane = 0; lane < STS_LANES; lane++) begin : g_lane
+    localparam int SLOT = lane % SLOTS;
+    localparam int SIDE = lane / SLOTS;
+
+    cuwb_sts_corr_lane u_lane (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_clear  (clear),
+        .i_release(release_bank),
+        .i_en     (lane_en_r && ring_r[SLOT].valid),
+        .i_bank   (ring_r[SLOT].seg[0]),
+        .i_pol    (ring_r[SLOT].pol),
+        .i_entry  (entry_r),
+        .i_smp    (pair_r[SIDE]),
+        .o_acc    (lane_acc[lane]),
+        .o_written(lane_written[lane]),
+        .o_wr_en  (lane_wr_en[lane]),
+        .o_wr_bank(lane_wr_bank[lane])
+    );
+  end
+
+  // hand-off, timed after the last lane write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      handoff_r <= '0;
+      ready_r   <= '0;
+    end else begin
+      handoff_r <= handoff;
+      ready_r   <= handoff_r;
+    end
+  end
+
+  always_comb begin
+    release_bank = '0;
+    if (i_bank_rel.release_bank) begin
+      release_bank[i_bank_rel.bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      handed_r    <= '0;
+      last_bank_r <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (release_bank[bank]) begin
+          handed_r[bank]    <= 1'b0;
+          last_bank_r[bank] <= 1'b0;
+        end else if (handoff_r.valid && (handoff_r.bank == 1'(bank))) begin
+          handed_r[bank]    <= 1'b1;
+          last_bank_r[bank] <= handoff_r.last_seg;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ctrl.abort) begin
+      armed_r <= 1'b0;
+    end else if (i_ctrl.arm) begin
+      armed_r <= 1'b1;
+    end else if (|(release_bank & last_bank_r)) begin
+      armed_r <= 1'b0;
+    end
+  end
+
+  assign o_bank.ready    = ready_r.valid;
+  assign o_bank.bank     = ready_r.bank;
+  assign o_bank.seg      = ready_r.seg;
+  assign o_bank.last_seg = ready_r.last_seg;
+  assign o_idle          = !armed_r;
+
+  // bank read, lane and bank first, then the entry
+  assign rd_lane         = {i_bank_rd.bank, i_bank_rd.tap[0], i_bank_rd.tap[TAP_W-1:ENTRY_W+1]};
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      rd_acc_r[entry]     <= lane_acc[rd_lane[SLOT_W:0]][rd_lane[SLOT_W+1]][entry];
+      rd_written_r[entry] <= lane_written[rd_lane[SLOT_W:0]][rd_lane[SLOT_W+1]][entry];
+    end
+    rd_entry_r <= i_bank_rd.tap[ENTRY_W:1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_data_r <= rd_written_r[rd_entry_r] ? rd_acc_r[rd_entry_r] : '0;
+  end
+
+  // selection takes two stages, any further latency is plain delay
+  if (BANK_RD_LAT < 2) begin : g_latency_check
+    $error("cuwb_sts_corr needs BANK_RD_LAT of at least 2");
+  end else if (BANK_RD_LAT == 2) begin : g_no_delay
+    assign o_bank_rd_data = rd_data_r;
+  end else begin : g_delay
+    acc_cplx_t delay_r[BANK_RD_LAT-2];
+
+    always_ff @(posedge i_clk) begin
+      delay_r[0] <= rd_data_r;
+      for (int stage = 1; stage < BANK_RD_LAT - 2; stage++) begin
+        delay_r[stage] <= delay_r[stage-1];
+      end
+    end
+
+    assign o_bank_rd_data = delay_r[BANK_RD_LAT-3];
+  end
+
+`ifndef SYNTHESIS
+  localparam logic signed [SMP_W-1:0] LIMIT = SMP_W'(SMP_LIMIT);
+
+  logic [STS_LANES-1:0] bad_write;
+
+  always_comb begin
+    for (int lane = 0; lane < STS_LANES; lane++) begin
+      bad_write[lane] = lane_wr_en[lane] && handed_r[lane_wr_bank[lane]];
+    end
+  end
+
+  property p_pulse_on_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_pulse.valid |-> i_smp.valid;
+  endproperty
+  a_pulse_on_valid :
+  assert property (p_pulse_on_valid);
+
+  property p_parity_fixed;
+    @(posedge i_clk) disable iff (!i_rst_n) take && grid_r |-> in_odd_r == parity_r;
+  endproperty
+  a_parity_fixed :
+  assert property (p_parity_fixed);
+
+  property p_sample_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_smp.valid |-> (i_smp.s0.re >= -LIMIT) && (i_smp.s0.re <= LIMIT)
+      && (i_smp.s0.im >= -LIMIT) && (i_smp.s0.im <= LIMIT)
+      && (i_smp.s1.re >= -LIMIT) && (i_smp.s1.re <= LIMIT)
+      && (i_smp.s1.im >= -LIMIT) && (i_smp.s1.im <= LIMIT);
+  endproperty
+  a_sample_range :
+  assert property (p_sample_range);
+
+  property p_chip_step;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    in_valid_r && prev_seen_r && grid_r |-> (in_chip_r - prev_chip_r == ENTRY_W'(1))
+      || (in_chip_r - prev_chip_r == ENTRY_W'(2));
+  endproperty
+  a_chip_step :
+  assert property (p_chip_step);
+
+  property p_no_write_handed;
+    @(posedge i_clk) disable iff (!i_rst_n) bad_write == '0;
+  endproperty
+  a_no_write_handed :
+  assert property (p_no_write_handed);
+
+  property p_release_handed;
+    @(posedge i_clk) disable iff (!i_rst_n) i_bank_rel.release_bank |-> handed_r[i_bank_rel.bank];
+  endproperty
+  a_release_handed :
+  assert property (p_release_handed);
+
+  property p_handoff_free;
+    @(posedge i_clk) disable iff (!i_rst_n || clear) handoff_r.valid |-> !handed_r[handoff_r.bank];
+  endproperty
+  a_handoff_free :
+  assert property (p_handoff_free);
+
+  property p_abort_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ctrl.abort |=> o_idle;
+  endproperty
+  a_abort_idle :
+  assert property (p_abort_idle);
+`endif
+
+endmodule
