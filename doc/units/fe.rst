@@ -2,11 +2,10 @@ cuwb_fe front end
 =================
 
 ``cuwb_fe`` turns the ADC pairs into the aligned sample stream. Each pair
-passes, in this order, saturation blanking, DC removal, derotation by the NCO,
-a symmetric clamp to ±511 and the drift aligner. The narrowband interferer
-detector and notch will sit between DC removal and derotation and are not
-built yet. The unit also delays the stream by ``STS_DELAY`` cycles for the STS
-units, counts blanked samples per STS segment and drives the AGC hold.
+passes, in this order, saturation blanking, DC removal, narrowband interferer
+detection and notch, derotation by the NCO, a symmetric clamp to ±511 and the
+drift aligner. The unit also delays the stream by ``STS_DELAY`` cycles for the
+STS units, counts blanked samples per STS segment and drives the AGC hold.
 
 Below, ``A`` is the cycle in which ``i_ctrl.arm`` is high and pair ``c`` is
 the ADC pair presented in cycle ``A + 1 + c``. For an input sampled in cycle
@@ -112,7 +111,7 @@ first of these:
 
 Every pair of the window is taken into the pipeline, except the pair of a gap
 cycle. Pairs leave in order, one per cycle. Pair ``m`` reaches the aligner
-output, and ``o_smp``, in cycle ``A + 9 + m``. ``o_smp`` is valid in that
+output, and ``o_smp``, in cycle ``A + 13 + m``. ``o_smp`` is valid in that
 cycle unless the aligner drops it. ``o_smp_sts`` equals ``o_smp`` of 320
 cycles earlier in every cycle, except that its ``valid`` is low up to cycle
 ``A + 320`` and after an abort.
@@ -120,7 +119,7 @@ cycles earlier in every cycle, except that its ``valid`` is low up to cycle
 ``i_ctrl.abort`` in cycle ``X`` clears every valid flag of the pipeline and
 the delay, so ``o_smp.valid``, ``o_smp_sts.valid`` and ``o_agc_hold`` are low
 and ``o_evt.idle`` is high from ``X + 1``. ``i_ctrl.arm`` restarts the unit
-from any state. Otherwise ``o_evt.idle`` rises in cycle ``Z + 329``, after the
+from any state. Otherwise ``o_evt.idle`` rises in cycle ``Z + 333``, after the
 last cycle of ``o_smp_sts``.
 
 Blanking
@@ -151,6 +150,184 @@ A blanked pair gives ``y0 = y1 = 0`` and leaves ``Acc`` unchanged. ``est`` is
 always taken from ``Acc`` before the update by the same pair. ``y`` is in
 quarter ADC LSB and lies within ±1,021 (11 bits), and ``Acc`` stays within
 ``-2^24`` to ``509 * 2^s``, so neither needs saturation.
+
+Interferer detection and notch
+------------------------------
+
+The stage between DC removal and derotation removes one continuous-wave
+interferer. A detector looks for a tone in windows of 4,096 samples. The first
+window that finds one enables a canceller, which subtracts a weighted tone
+from its own NCO from every sample. The weight follows the interferer by LMS
+at a decimated rate, and the canceller frequency follows the rotation of the
+weight, so no loop closes at the sample rate. Until the canceller is enabled
+every sample leaves the stage unchanged, so a packet without an interferer
+passes exactly as it entered. The stage adds 4 cycles to the pipeline. The
+derotation table values are delayed by the same 4 cycles, so the NCO rules
+below still refer to the same pairs.
+
+Here ``m`` counts the pairs taken since ``arm`` (blanked pairs included),
+pair ``m`` holds the DC-removed samples ``y(2m)`` and ``y(2m+1)``, and
+``y(k) = 0`` for ``k < 0``. ``conj`` is the complex conjugate, and ``>>>``
+and clamps apply to each component of a complex value. Every product and sum
+is exact unless a shift or clamp is written.
+
+Fixed values
+   The stage has no configuration field yet. It uses the values below, which
+   are also the proposed reset values of future fields.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 20 12 68
+
+      * - Name
+        - Value
+        - Meaning
+      * - ``NBI_WIN``
+        - 2,048
+        - non-blanked pairs per detector window (``2^k`` samples, ``k = 12``)
+      * - ``NBI_LAG``
+        - 32
+        - long lag, in samples
+      * - ``NBI_THR``
+        - 96
+        - detection fraction of the power, in ``2^-8``
+      * - ``NBI_WAIT``
+        - 64
+        - pairs from the end of the detecting window to the enable
+      * - ``NBI_BLOCK``
+        - 64
+        - pairs per weight update
+      * - ``NBI_MU``
+        - 1
+        - weight step shift
+      * - ``NBI_HOLD``
+        - 16
+        - blocks before the frequency follows the weight
+      * - ``NBI_FLL``
+        - 4
+        - frequency step shift
+
+Detector
+   Every pair ``m`` that is not blanked adds to three window sums, with ``k``
+   over ``2m`` and ``2m + 1``:
+
+   .. code-block:: text
+
+      P  += |y(k)|^2
+      R1 += y(k) * conj(y(k-1))
+      RD += y(k) * conj(y(k-NBI_LAG))
+
+   A blanked pair adds nothing and does not count, and its samples are zero
+   where they appear as ``y(k-1)`` or ``y(k-NBI_LAG)``. The first window
+   starts at pair 0. A window ends at its ``NBI_WIN``-th non-blanked pair
+   ``m_w``, and the sums restart from zero with the next non-blanked pair.
+   ``P`` is below ``2^33`` and each component of ``R1`` and ``RD`` lies
+   within ``±2^33``.
+
+   At the end of a window the five sums are scaled to 12 bits. With
+   ``mag(v) = v`` for ``v >= 0`` and ``mag(v) = -v - 1`` otherwise, ``M`` is
+   the bitwise OR of ``P`` and ``mag`` of the four components of ``R1`` and
+   ``RD``. ``s`` is the smallest non-negative integer for which
+   ``M >> s < 2048``. Each sum is shifted right by ``s`` (floor), giving
+   ``Pn`` in 0 to 2,047 and components of ``R1n`` and ``RDn`` in -2,048 to
+   2,047. The window detects an interferer when
+
+   .. code-block:: text
+
+      T = (Pn * NBI_THR) >> 8
+      RDn.re^2 + RDn.im^2 > T^2
+
+   A tone keeps its autocorrelation magnitude at the long lag, while UWB
+   pulses, the ternary preamble and noise lose it. The threshold detects a
+   tone from about 2 dB below the noise power.
+
+Frequency estimate
+   ``a1 = angle(R1n)`` and ``aD = angle(RDn)`` come from the CORDIC below, in
+   ``2^-16`` turn. ``a1`` is the phase advance over one sample. ``aD`` is the
+   advance over ``NBI_LAG`` = 32 samples and is known only modulo one turn,
+   and ``32*a1`` selects the turn:
+
+   .. code-block:: text
+
+      f     = (32*a1 + wrap16(aD - 32*a1)) mod 2^21
+      F_det = (8*f) mod 2^24, read as signed
+
+   ``wrap16(v)`` reduces ``v`` modulo ``2^16`` into ``-2^15`` to
+   ``2^15 - 1``. ``F_det`` is in ``2^-24`` cycle per sample, the unit of the
+   NCO increment. The turn is right while the error of ``a1`` stays below
+   1/64 turn.
+
+Enable
+   The first window after ``arm`` that detects an interferer enables the
+   canceller from pair ``m_e = m_w + NBI_WAIT``. Later windows change
+   nothing, and the canceller stays enabled until the next ``arm`` or abort.
+
+Angle
+   ``angle(x, y)`` is a 14-step CORDIC in vectoring mode, with ``z`` in
+   ``2^-16`` turn:
+
+   .. code-block:: text
+
+      if x < 0:  x = -x,  y = -y,  z = 2^15    else z = 0
+      for i in 0 .. 13:
+         if y >= 0:  x, y, z = x + (y >>> i), y - (x >>> i), z + T(i)
+         else:       x, y, z = x - (y >>> i), y + (x >>> i), z - T(i)
+      angle = z mod 2^16, read as signed
+
+   Each step updates ``x``, ``y`` and ``z`` from their values before the
+   step. ``T(i) = round(2^16 * atan(2^-i) / (2*pi))``, which gives 8192,
+   4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3 and 1.
+
+Canceller
+   From ``m_e`` on, the pairs form blocks of ``NBI_BLOCK``. Block ``b`` holds
+   pairs ``m_e + NBI_BLOCK*b`` to ``m_e + NBI_BLOCK*(b+1) - 1`` and uses the weight ``W_b``
+   (two signed 24-bit components, in ``2^-12`` of the sample unit) and the
+   frequency ``F_b`` (24 bits). The canceller phase ``phi`` (24 bits) is zero
+   at sample ``2*m_e`` and advances after every sample ``k`` by the ``F_b``
+   of the block that holds ``k``, including blanked samples. The tone comes
+   from the derotation table with ``p = phi(k) >> 14``, ``c = cosv(p)`` and
+   ``s = sinv(p)``. Each sample of a non-blanked pair of a block becomes
+
+   .. code-block:: text
+
+      w    = W_b >>> 12
+      u.re = w.re*c - w.im*s
+      u.im = w.re*s + w.im*c
+      e(k) = clamp(y(k) - ((u + 1024) >>> 11), -1023, 1023)
+
+   A blanked pair leaves as zero, and pairs before ``m_e`` leave unchanged.
+   While ``w`` is zero ``e(k)`` equals ``y(k)``.
+
+Weight update
+   Every non-blanked pair ``m`` of block ``b`` adds to the gradient ``G_b``,
+   whose components stay within ``±2^21``:
+
+   .. code-block:: text
+
+      g(k) = e(k) * (c - j*s)             for k = 2m and 2m + 1
+      G_b += (g(2m) + g(2m+1)) >>> 8
+
+   ``W_0 = W_1 = 0``, and for ``b >= 2``
+   ``W_b = sat24(W_(b-1) + (G_(b-2) >>> NBI_MU))``, where ``sat24`` clamps to
+   ``-2^23`` to ``2^23 - 1``. The gradient of a block acts one block later,
+   which leaves the pipeline time to deliver it. A weight error shrinks by
+   about 1/8 per block, a time constant of 8 blocks (1.03 µs).
+
+Frequency update
+   ``F_b = F_det`` for ``b < NBI_HOLD``. From ``b = NBI_HOLD`` on, with
+   ``th_b = angle(W_b.re >>> 8, W_b.im >>> 8)``:
+
+   .. code-block:: text
+
+      F_b = (F_(b-1) + ((wrap16(th_b - th_(b-1)) + 8) >>> NBI_FLL)) mod 2^24
+
+   A residual frequency makes the weight rotate, and each block removes about
+   1/32 of it. The hold lets the weight grow before its angle is used.
+
+Arm and abort
+   ``arm`` and ``i_ctrl.abort`` clear the window sums and count, the pending
+   enable, the canceller enable, the weights, the gradient and the phase. A
+   window evaluation in progress is dropped.
 
 NCO
 ---
@@ -226,7 +403,7 @@ Enable
    their ``arm`` values.
 
 Step
-   Pair ``m`` steps in cycle ``A + 7 + m``. With ``t = acc - rate`` (exact):
+   Pair ``m`` steps in cycle ``A + 11 + m``. With ``t = acc - rate`` (exact):
 
    * ``t < 0``: one sample is inserted, ``acc = t + 2^24``. If ``e = -1``,
      then ``e = 0`` and ``w = w - 1`` (whole-chip insert), else ``e = e - 1``;

@@ -24,7 +24,8 @@ module cuwb_fe
   localparam int TRIG_W = 12;
   localparam int STREAM_TAIL = 160;
   localparam int TAIL_W = $clog2(STREAM_TAIL + 1);
-  localparam int IDLE_WAIT = STS_DELAY + 8;
+  localparam int NBI_LATENCY = 4;
+  localparam int IDLE_WAIT = STS_DELAY + 8 + NBI_LATENCY;
   localparam int IDLE_W = $clog2(IDLE_WAIT + 1);
 
   logic clear;
@@ -145,10 +146,10 @@ module cuwb_fe
   );
 
   // nco and table
-  logic signed [TRIG_W-1:0] cos0;
-  logic signed [TRIG_W-1:0] sin0;
-  logic signed [TRIG_W-1:0] cos1;
-  logic signed [TRIG_W-1:0] sin1;
+  logic signed [TRIG_W-1:0] nco_cos0;
+  logic signed [TRIG_W-1:0] nco_sin0;
+  logic signed [TRIG_W-1:0] nco_cos1;
+  logic signed [TRIG_W-1:0] nco_sin1;
 
   cuwb_fe_nco #(
       .TRIG_W(TRIG_W)
@@ -162,10 +163,51 @@ module cuwb_fe
       .i_inc      (i_nco.inc),
       .i_step     (i_nco.phase),
       .i_advance  (in_valid_r),
-      .o_cos0     (cos0),
-      .o_sin0     (sin0),
-      .o_cos1     (cos1),
-      .o_sin1     (sin1)
+      .o_cos0     (nco_cos0),
+      .o_sin0     (nco_sin0),
+      .o_cos1     (nco_cos1),
+      .o_sin1     (nco_sin1)
+  );
+
+  // interferer detection and notch
+  logic nbi_valid;
+  logic nbi_blank;
+  logic signed [Y_W-1:0] nbi_s0_re;
+  logic signed [Y_W-1:0] nbi_s0_im;
+  logic signed [Y_W-1:0] nbi_s1_re;
+  logic signed [Y_W-1:0] nbi_s1_im;
+  logic signed [TRIG_W-1:0] cos0;
+  logic signed [TRIG_W-1:0] sin0;
+  logic signed [TRIG_W-1:0] cos1;
+  logic signed [TRIG_W-1:0] sin1;
+
+  cuwb_fe_nbi #(
+      .Y_W   (Y_W),
+      .TRIG_W(TRIG_W)
+  ) u_nbi (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_valid(dc_valid),
+      .i_blank(dc_blank),
+      .i_s0_re(dc_s0_re),
+      .i_s0_im(dc_s0_im),
+      .i_s1_re(dc_s1_re),
+      .i_s1_im(dc_s1_im),
+      .i_cos0 (nco_cos0),
+      .i_sin0 (nco_sin0),
+      .i_cos1 (nco_cos1),
+      .i_sin1 (nco_sin1),
+      .o_valid(nbi_valid),
+      .o_blank(nbi_blank),
+      .o_s0_re(nbi_s0_re),
+      .o_s0_im(nbi_s0_im),
+      .o_s1_re(nbi_s1_re),
+      .o_s1_im(nbi_s1_im),
+      .o_cos0 (cos0),
+      .o_sin0 (sin0),
+      .o_cos1 (cos1),
+      .o_sin1 (sin1)
   );
 
   // derotation and clamp
@@ -181,12 +223,12 @@ module cuwb_fe
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
-      .i_valid(dc_valid),
-      .i_blank(dc_blank),
-      .i_s0_re(dc_s0_re),
-      .i_s0_im(dc_s0_im),
-      .i_s1_re(dc_s1_re),
-      .i_s1_im(dc_s1_im),
+      .i_valid(nbi_valid),
+      .i_blank(nbi_blank),
+      .i_s0_re(nbi_s0_re),
+      .i_s0_im(nbi_s0_im),
+      .i_s1_re(nbi_s1_re),
+      .i_s1_im(nbi_s1_im),
       .i_cos0 (cos0),
       .i_sin0 (sin0),
       .i_cos1 (cos1),
