@@ -1,0 +1,198 @@
+module cuwb_acq
+  import cuwb_pkg::*;
+#(
+    localparam int ENTRY_W = LAG_W + 1,
+    localparam int PORTS = 4,
+    localparam int ACQ_POW_W = 2 * (BLK_W - 1) + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input ctrl_t i_ctrl,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the acquisition fields of the configuration are used
+    input cfg_t i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input smp_t i_smp,
+    input sym_t i_sym,
+    input sfd_evt_t i_sfd_evt,
+
+    output nco_ctrl_t o_nco,
+    output blk_t o_blk,
+    output acq_evt_t o_evt
+);
+
+  logic kill;
+  logic [ENTRY_W-1:0] sym_smp;
+
+  logic wr_buf;
+  logic [PORTS-1:0] wr_en;
+  logic [PORTS-1:0] wr_load;
+  logic [PORTS-1:0][LAG_W-1:0] wr_pos;
+  smp_cplx_t [PORTS-1:0] wr_data;
+
+  logic fold_par;
+  logic [SIDX_W-1:0] fold_base;
+  logic blk_adv;
+  logic pass_start;
+  logic pass_buf;
+  logic pass_confirmed;
+  logic confirm;
+
+  logic rd_en;
+  logic rd_buf;
+  logic [ENTRY_W-1:0] rd_start;
+  logic [ACQ_LANES-1:0][2*FOLD_W-1:0] rd_data;
+  logic mir_en;
+  logic mir_buf;
+  logic [ACQ_LANES-1:0][2*FOLD_W-1:0] mir_data;
+  logic corr_busy;
+
+  logic qual_valid;
+  logic qual;
+
+  logic pow_valid;
+  logic pow_first;
+  logic pow_last;
+  logic [LAG_W-1:0] pow_lag;
+  blk_cplx_t pow_val;
+  logic [ACQ_POW_W-1:0] pow;
+
+  logic res_valid;
+  logic res_det;
+  logic [LAG_W-1:0] res_lag;
+
+  // carrier control not built yet
+  assign o_nco = '0;
+
+  cuwb_acq_ctl u_ctl (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctrl          (i_ctrl),
+      .i_code_len      (i_cfg.code_len),
+      .i_spread        (i_cfg.spread),
+      .i_lag_tol       (i_cfg.lag_tol),
+      .i_smp           (i_smp),
+      .i_sfd_evt       (i_sfd_evt),
+      .o_kill          (kill),
+      .o_sym_smp       (sym_smp),
+      .o_wr_buf        (wr_buf),
+      .o_wr_en         (wr_en),
+      .o_wr_load       (wr_load),
+      .o_wr_pos        (wr_pos),
+      .o_wr_data       (wr_data),
+      .o_fold_par      (fold_par),
+      .o_fold_base     (fold_base),
+      .o_blk_adv       (blk_adv),
+      .o_pass_start    (pass_start),
+      .o_pass_buf      (pass_buf),
+      .o_pass_confirmed(pass_confirmed),
+      .o_confirm       (confirm),
+      .i_res_valid     (res_valid),
+      .i_res_det       (res_det),
+      .i_res_lag       (res_lag),
+      .o_evt           (o_evt)
+  );
+
+  cuwb_acq_fold u_fold (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_sym_smp (sym_smp),
+      .i_wr_buf  (wr_buf),
+      .i_wr_en   (wr_en),
+      .i_wr_load (wr_load),
+      .i_wr_pos  (wr_pos),
+      .i_wr_data (wr_data),
+      .i_rd_en   (rd_en),
+      .i_rd_buf  (rd_buf),
+      .i_rd_start(rd_start),
+      .o_rd_data (rd_data),
+      .i_mir_en  (mir_en),
+      .i_mir_buf (mir_buf),
+      .i_mir_data(mir_data)
+  );
+
+  cuwb_acq_corr u_corr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_kill      (kill),
+      .i_code_len  (i_cfg.code_len),
+      .i_spread    (i_cfg.spread),
+      .i_sym_smp   (sym_smp),
+      .i_code      (i_cfg.code),
+      .i_start     (pass_start),
+      .i_buf       (pass_buf),
+      .i_qual_valid(qual_valid),
+      .i_qual      (qual),
+      .i_match     (i_sfd_evt.match),
+      .o_rd_en     (rd_en),
+      .o_rd_buf    (rd_buf),
+      .o_rd_start  (rd_start),
+      .i_rd_data   (rd_data),
+      .o_mir_en    (mir_en),
+      .o_mir_buf   (mir_buf),
+      .o_mir_data  (mir_data),
+      .o_blk       (o_blk),
+      .o_busy      (corr_busy)
+  );
+
+  cuwb_acq_qual u_qual (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_kill      (kill),
+      .i_sym       (i_sym),
+      .i_fold_par  (fold_par),
+      .i_fold_base (fold_base),
+      .i_blk_start (blk_adv),
+      .i_confirm   (confirm),
+      .i_pass_start(pass_start),
+      .i_pass_par  (pass_buf),
+      .i_pass_en   (pass_confirmed),
+      .o_qual_valid(qual_valid),
+      .o_qual      (qual)
+  );
+
+  cuwb_acq_pow u_pow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_kill (kill),
+      .i_blk  (o_blk),
+      .o_valid(pow_valid),
+      .o_first(pow_first),
+      .o_last (pow_last),
+      .o_lag  (pow_lag),
+      .o_val  (pow_val),
+      .o_pow  (pow)
+  );
+
+  cuwb_acq_peak u_peak (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_kill      (kill),
+      .i_sym_smp   (sym_smp),
+      .i_det_factor(i_cfg.det_factor),
+      .i_valid     (pow_valid),
+      .i_first     (pow_first),
+      .i_last      (pow_last),
+      .i_lag       (pow_lag),
+      .i_val       (pow_val),
+      .i_pow       (pow),
+      .o_res_valid (res_valid),
+      .o_det       (res_det),
+      .o_lag       (res_lag)
+  );
+
+`ifndef SYNTHESIS
+  property p_pass_when_corr_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) pass_start |-> !corr_busy;
+  endproperty
+  property p_nco_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) !o_nco.valid;
+  endproperty
+  a_pass_when_corr_idle :
+  assert property (p_pass_when_corr_idle);
+  a_nco_quiet :
+  assert property (p_nco_quiet);
+`endif
+
+endmodule

@@ -1,0 +1,284 @@
+module cuwb_acq_peak
+  import cuwb_pkg::*;
+#(
+    localparam int ACQ_POW_W = 2 * (BLK_W - 1) + 1,
+    localparam int SUM_W = ACQ_POW_W + LAG_W,
+    localparam int LOW_W = 24,
+    localparam int HIGH_W = SUM_W - LOW_W,
+    localparam int HALF_W = 12,
+    localparam int WIN_HALF = 3,
+    localparam int WIN_LEN = 2 * WIN_HALF + 1,
+    localparam int REPLAY = 2 * WIN_HALF,
+    localparam int STEP_W = 5
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_kill,
+
+    input logic [LAG_W:0] i_sym_smp,
+    input logic [7:0] i_det_factor,
+
+    input logic i_valid,
+    input logic i_first,
+    input logic i_last,
+    input logic [LAG_W-1:0] i_lag,
+    input blk_cplx_t i_val,
+    input logic [ACQ_POW_W-1:0] i_pow,
+
+    output logic o_res_valid,
+    output logic o_det,
+    output logic [LAG_W-1:0] o_lag
+);
+
+  typedef logic [ACQ_POW_W-1:0] pow_t;
+
+  // finishing steps after the last lag
+  localparam logic [STEP_W-1:0] STEP_REPLAY_END = STEP_W'(REPLAY);
+  localparam logic [STEP_W-1:0] STEP_SUB = STEP_W'(REPLAY + 2);
+  localparam logic [STEP_W-1:0] STEP_FLUSH = STEP_SUB + STEP_W'(WIN_LEN);
+  localparam logic [STEP_W-1:0] STEP_SCALE = STEP_FLUSH + 1'b1;
+  localparam logic [STEP_W-1:0] STEP_SHIFT = STEP_SCALE + 1'b1;
+  localparam logic [STEP_W-1:0] STEP_CLAMP = STEP_SHIFT + 1'b1;
+  localparam logic [STEP_W-1:0] STEP_LEFT = STEP_CLAMP + 1'b1;
+  localparam logic [STEP_W-1:0] STEP_RIGHT = STEP_LEFT + 1'b1;
+  localparam logic [STEP_W-1:0] STEP_CMP = STEP_RIGHT + 1'b1;
+
+  logic [STEP_W-1:0] step_r;
+  logic fin_r;
+
+  pow_t peak_pow_r;
+  logic [LAG_W-1:0] peak_lag_r;
+
+  logic [LOW_W-1:0] acc_low_r;
+  logic acc_carry_r;
+  logic [HIGH_W-1:0] acc_high_r;
+
+  pow_t [WIN_LEN-1:0] window_r;
+  pow_t [REPLAY-1:0] head_r;
+  pow_t [WIN_LEN-1:0] capture_r;
+  logic [2:0] fill_r;
+  logic shifted_r;
+  logic [LAG_W-1:0] centre_r;
+
+  pow_t [ACQ_STRONG-1:0] strong_pow_r;
+  logic [ACQ_STRONG-1:0][LAG_W-1:0] strong_lag_r;
+  blk_cplx_t [ACQ_STRONG-1:0] strong_val_r;
+  logic [ACQ_STRONG-1:0] strong_used_r;
+  logic [ACQ_STRONG-1:0] ahead;
+
+  logic [LAG_W-1:0] off_count;
+  logic [SUM_W-1:0] off_sum;
+  logic [5:0] scale_r;
+  logic [LOW_W-1:0] off_scaled_r;
+  pow_t peak_shift_r;
+  logic [LOW_W-1:0] peak_scaled_r;
+  logic [HALF_W+7:0] right_low_r;
+  logic [HALF_W+7:0] right_high_r;
+  logic [HALF_W+LAG_W-1:0] left_low_r;
+  logic [HALF_W+LAG_W-1:0] left_high_r;
+  logic [LOW_W+7:0] right_r;
+  logic [LOW_W+LAG_W-1:0] left_r;
+
+  logic replay;
+  logic shift_en;
+  pow_t shift_in;
+
+  assign off_count = LAG_W'(i_sym_smp - (LAG_W + 1)'(WIN_LEN));
+  assign off_sum   = {acc_high_r, acc_low_r};
+
+  // step counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_kill) begin
+      fin_r <= 1'b0;
+      step_r <= '0;
+      o_res_valid <= 1'b0;
+    end else begin
+      o_res_valid <= 1'b0;
+      if (i_valid && i_last) begin
+        fin_r  <= 1'b1;
+        step_r <= STEP_W'(1);
+      end else if (fin_r) begin
+        step_r <= step_r + 1'b1;
+        if (step_r == STEP_CMP) begin
+          fin_r <= 1'b0;
+          o_res_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // peak, lowest lag wins a tie
+  always_ff @(posedge i_clk) begin
+    if (i_valid && (i_first || i_pow > peak_pow_r)) begin
+      peak_pow_r <= i_pow;
+      peak_lag_r <= i_lag;
+    end
+  end
+
+  // sum of all powers, then the peak window taken off
+  always_ff @(posedge i_clk) begin
+    logic [LOW_W:0] low;
+    if (i_valid && i_first) begin
+      acc_low_r   <= i_pow[LOW_W-1:0];
+      acc_carry_r <= 1'b0;
+      acc_high_r  <= HIGH_W'(i_pow[ACQ_POW_W-1:LOW_W]);
+    end else if (i_valid) begin
+      low = (LOW_W + 1)'(acc_low_r) + (LOW_W + 1)'(i_pow[LOW_W-1:0]);
+      acc_low_r   <= low[LOW_W-1:0];
+      acc_carry_r <= low[LOW_W];
+      acc_high_r  <= acc_high_r + HIGH_W'(i_pow[ACQ_POW_W-1:LOW_W]) + HIGH_W'(acc_carry_r);
+    end else if (fin_r && step_r >= STEP_SUB && step_r < STEP_FLUSH) begin
+      low = (LOW_W + 1)'(acc_low_r) + {1'b0, ~capture_r[step_r-STEP_SUB][LOW_W-1:0]} + 1'b1;
+      acc_low_r <= low[LOW_W-1:0];
+      acc_carry_r <= low[LOW_W];
+      acc_high_r <= acc_high_r + ~HIGH_W'(capture_r[step_r-STEP_SUB][ACQ_POW_W-1:LOW_W]) +
+          HIGH_W'(acc_carry_r);
+    end else if (fin_r && step_r == STEP_FLUSH) begin
+      acc_carry_r <= 1'b0;
+      acc_high_r  <= acc_high_r + HIGH_W'(acc_carry_r);
+    end
+  end
+
+  // sliding window of seven powers, lags 0 to 5 replayed after the last lag
+  assign replay   = fin_r && (step_r <= STEP_REPLAY_END);
+  assign shift_en = i_valid || replay;
+  assign shift_in = replay ? head_r[step_r-1'b1] : i_pow;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && i_lag < LAG_W'(REPLAY)) begin
+      head_r[i_lag[2:0]] <= i_pow;
+    end
+    if (shift_en) begin
+      window_r <= {window_r[WIN_LEN-2:0], shift_in};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_kill) begin
+      fill_r <= '0;
+      shifted_r <= 1'b0;
+    end else begin
+      shifted_r <= shift_en;
+      if (i_valid && i_first) begin
+        fill_r <= 3'd1;
+      end else if (shift_en && fill_r != 3'(WIN_LEN)) begin
+        fill_r <= fill_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && i_first) begin
+      centre_r <= LAG_W'(i_sym_smp - (LAG_W + 1)'(WIN_HALF));
+    end else if (shift_en) begin
+      centre_r <= ((LAG_W + 1)'(centre_r) == i_sym_smp - 1'b1) ? '0 : centre_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (shifted_r && fill_r == 3'(WIN_LEN) && centre_r == peak_lag_r) begin
+      capture_r <= window_r;
+    end
+  end
+
+  // strongest lags, strictly greater power moves ahead
+  always_comb begin
+    for (int i = 0; i < ACQ_STRONG; i++) begin
+      ahead[i] = i_first || !strong_used_r[i] || (i_pow > strong_pow_r[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_kill) begin
+      strong_used_r <= '0;
+    end else if (i_valid) begin
+      for (int i = 0; i < ACQ_STRONG; i++) begin
+        if (i_first) begin
+          strong_used_r[i] <= (i == 0);
+        end else if (ahead[i] && i > 0 && ahead[i-1]) begin
+          strong_used_r[i] <= strong_used_r[i-1];
+        end else if (ahead[i]) begin
+          strong_used_r[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int i = 0; i < ACQ_STRONG; i++) begin
+        if (ahead[i] && i > 0 && ahead[i-1]) begin
+          strong_pow_r[i] <= strong_pow_r[i-1];
+          strong_lag_r[i] <= strong_lag_r[i-1];
+          strong_val_r[i] <= strong_val_r[i-1];
+        end else if (ahead[i]) begin
+          strong_pow_r[i] <= i_pow;
+          strong_lag_r[i] <= i_lag;
+          strong_val_r[i] <= i_val;
+        end
+      end
+    end
+  end
+
+  // common scale so that both sides fit 24 bits
+  always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_SCALE) begin
+      scale_r <= '0;
+      for (int b = LOW_W; b < SUM_W; b++) begin
+        if (off_sum[b]) begin
+          scale_r <= 6'(b - LOW_W + 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_SHIFT) begin
+      off_scaled_r <= LOW_W'(off_sum >> scale_r);
+      peak_shift_r <= peak_pow_r >> scale_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_CLAMP) begin
+      peak_scaled_r <= (peak_shift_r[ACQ_POW_W-1:LOW_W] != '0) ? '1 : peak_shift_r[LOW_W-1:0];
+      right_low_r   <= off_scaled_r[HALF_W-1:0] * i_det_factor;
+      right_high_r  <= off_scaled_r[LOW_W-1:HALF_W] * i_det_factor;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_LEFT) begin
+      left_low_r <= peak_scaled_r[HALF_W-1:0] * off_count;
+      left_high_r <= peak_scaled_r[LOW_W-1:HALF_W] * off_count;
+      right_r <= (LOW_W + 8)'(right_low_r) + ((LOW_W + 8)'(right_high_r) << HALF_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_RIGHT) begin
+      left_r <= (LOW_W + LAG_W)'(left_low_r) + ((LOW_W + LAG_W)'(left_high_r) << HALF_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_CMP) begin
+      o_det <= ({left_r, 4'b0} > (LOW_W + LAG_W + 4)'(right_r));
+      o_lag <= peak_lag_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  property p_no_lag_while_finishing;
+    @(posedge i_clk) disable iff (!i_rst_n) fin_r |-> !i_valid;
+  endproperty
+  property p_first_lag_zero;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_first) |-> (i_lag == '0);
+  endproperty
+  a_no_lag_while_finishing :
+  assert property (p_no_lag_while_finishing);
+  a_first_lag_zero :
+  assert property (p_first_lag_zero);
+`endif
+
+endmodule
