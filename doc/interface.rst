@@ -555,7 +555,7 @@ backpressure. A pulse field is high for one cycle.
      - increment, one-time phase step and drift rate, applied when ``valid``
    * - ``blk_t``
      - acq to sfd
-     - block CIR, one lag per cycle; ``qualified`` marks a block that enters the preamble CIR
+     - block CIR, one lag per cycle; ``qualified`` marks a block eligible for the preamble CIR, and the pass rule decides whether it enters
    * - ``acq_evt_t``
      - acq to all
      - ``confirm`` with peak lag and grid, ``false_det``, frequency estimate, idle
