@@ -7,8 +7,10 @@ coherent sum. For every later segment the unit estimates the residual phase
 against the running coherent sum, derotates the segment by it and adds it in.
 The power of every segment tap is also added into a non-coherent sum. Both
 sums live in the combined CIR memory, 256 words of 27 + 27 + 49 bits in
-``cuwb_ram_1r1w``. The pass that adds the last segment also streams the tap
-powers of the coherent sum to ``cuwb_fp``, and the packet result follows.
+``cuwb_ram_1r1w``. Every phase estimate is tested for reliability. The pass
+that adds the last segment streams the tap powers of the coherent sum to
+``cuwb_fp``, or the non-coherent sum when any segment failed the test, and
+the packet result follows.
 
 All arithmetic is on two's complement integers, ``>>>`` is an arithmetic shift
 right (floor), and sums are exact unless stated otherwise.
@@ -31,7 +33,7 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - not used yet
+     - ``rel_frac`` only
    * - ``i_bank``
      - in
      - ``bank_t``
@@ -59,7 +61,7 @@ Ports
    * - ``o_cir``
      - out
      - ``cir_t``
-     - tap powers of the final coherent sum
+     - tap powers of the final CIR
    * - ``o_res``
      - out
      - ``comb_res_t``
@@ -99,8 +101,9 @@ strongest taps (``ACQ_STRONG``), one tap per cycle in tap order. The power
 measure is ``pow[k] = A[k].re^2 + A[k].im^2`` (54 bits, ``POW_W``). Tap ``a``
 ranks above tap ``b`` when ``pow[a] > pow[b]``, or when the powers are equal and
 ``a < b``. The list holds the 8 highest-ranked taps of the pass with their
-values ``A[k]``. It is cleared at the start of every pass, so the list used by
-segment ``g`` is the one built while segment ``g - 1`` was added.
+values ``A[k]`` and powers ``pow[k]``. It is cleared at the start of every
+pass, so the list used by segment ``g`` is the one built while segment
+``g - 1`` was added.
 
 Phase estimate
 --------------
@@ -147,13 +150,52 @@ positive real axis. Its start value 19,898 is ``round(2^15 / K)`` with
 needed afterwards and ``(u, v)`` is about ``2^15 * exp(-j*theta_g)``.
 ``x`` and ``y`` stay within 24 bits and ``u`` and ``v`` within 18 bits.
 
+Reliability
+-----------
+
+Segment 0 is always reliable. For a later segment ``g`` the inner product
+``P`` is compared against the energies over the same 8 listed taps,
+
+.. code-block:: text
+
+   Es = sum over the 8 listed taps k of C_g[k].re^2 + C_g[k].im^2     (50 bits)
+   Ea = sum over the 8 listed taps k of pow[k]                         (57 bits)
+
+with ``pow[k]`` as stored in the list. The segment is reliable when
+``|P| / sqrt(Es * Ea)`` is at least ``REL_FRAC / 256``, evaluated on
+truncated operands with no square root or divide:
+
+#. ``es`` is the smallest even number, 0 or more, with ``Es < 2^(es + 11)``,
+   and ``ms = Es >> es``. ``ea`` and ``ma`` are formed from ``Ea`` in the
+   same way. Both mantissas are below 2,048.
+#. ``sh = (es + ea) / 2``, ``pr = P.re >>> sh`` and ``pi = P.im >>> sh``.
+   Because ``|P|^2 <= Es * Ea``, both lie in -2,048 to 2,047.
+#. ``Q = pr^2 + pi^2`` (24 bits) and ``R = (r * ms) * (r * ma)``
+   (38 bits), with ``r`` the value of ``REL_FRAC``.
+#. The segment is reliable when ``Q * 65,536 >= R``, compared exactly.
+
+With ``REL_FRAC = 0`` every segment is reliable, and so is a segment with
+``Es`` or ``Ea`` zero. ``REL_FRAC`` (reset 0x80) is an unsigned fraction with 8
+fractional bits, so the reset value accepts a segment whose normalised
+correlation with the coherent sum is 0.5 or more.
+
+An unreliable segment is still derotated by ``theta_g`` and added to both
+sums, and the list for the next segment is built as usual. If any segment of
+the packet is unreliable, the last pass streams the non-coherent sum instead
+of the coherent powers (see below). The coherent sum in the memory is the same
+in both cases.
+
 Result and stream
 -----------------
 
-The pass of the bank with ``last_seg`` set also streams the power of the new
-coherent sum, ``pow[k]``, on ``o_cir``: one tap per cycle for ``k = 0`` to 255,
-``addr = k``, ``first`` on tap 0 and ``last`` on tap 255. One cycle after tap
-255, ``o_res.done`` is high for one cycle.
+The pass of the bank with ``last_seg`` set also streams the final CIR on
+``o_cir``: one tap per cycle for ``k = 0`` to 255, ``addr = k``, ``first`` on
+tap 0 and ``last`` on tap 255. When every received segment is reliable,
+``pow`` carries the power of the new coherent sum, ``pow[k]``. Otherwise it
+carries the new non-coherent sum ``N[k]``, zero-extended to 54 bits. The
+decision for the last segment is made before its pass starts, so one pass
+serves both cases. One cycle after tap 255, ``o_res.done`` is high for one
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -163,10 +205,10 @@ coherent sum, ``pow[k]``, on ``o_cir``: one tap per cycle for ``k = 0`` to 255,
      - Value
    * - ``phase[g]``
      - ``theta_g``, 0 for segment 0 and for segments not received; cleared at ``arm``
-   * - ``reliable``
-     - all ones (the reliability test is not built yet)
+   * - ``reliable[g]``
+     - 1 when segment ``g`` was received and found reliable, so segments at or above ``SEG_COUNT`` read 0; cleared at ``arm``
    * - ``noncoh``
-     - 0 (the non-coherent fallback is not built yet)
+     - 1 when any received segment is unreliable, so that ``o_cir`` carries ``N[k]``; cleared at ``arm``
    * - ``done``
      - one cycle after the last tap on ``o_cir``
    * - ``idle``
@@ -178,14 +220,15 @@ Timing
 Let ``r`` be the cycle in which ``i_bank.ready`` is high. For segment 0 the
 bank reads of taps 0 to 255 are issued in cycles ``r + 2`` to ``r + 257``.
 For a later segment the 8 list reads are issued in cycles ``r + 2`` to
-``r + 9`` and the tap reads in cycles ``r + 36`` to ``r + 291``. Tap ``k`` is
-on ``o_cir`` 12 cycles after its read, and the bank is released 3 cycles after
+``r + 9`` and the tap reads in cycles ``r + 40`` to ``r + 295``. Tap ``k`` is
+on ``o_cir`` 14 cycles after its read, and the bank is released 3 cycles after
 its last read. For the last of several segments ``o_res.done`` is therefore
-high in cycle ``r + 304``, and for a single segment in cycle ``r + 270``.
+high in cycle ``r + 310``, and for a single segment in cycle ``r + 272``.
 Together with the 3 cycles of the bank hand-off in ``cuwb_sts_corr``, the
-combining is complete 307 cycles after the stream delivered the chip that ends
+combining is complete 313 cycles after the stream delivered the chip that ends
 the last window, within the budget of about 340 cycles for bank drain, last
-combine and stream.
+combine and stream. The reliability test of a segment is complete before its
+tap reads start, so it adds no latency.
 
 A bank that becomes ready while a pass is running is a protocol error
 (assertion). With segments of at least 8,192 chips it cannot happen.
@@ -220,7 +263,8 @@ unknown values before the first packet.
 Control
 -------
 
-``arm`` clears the phases, the list and the pipeline, and the unit waits for
-the bank of segment 0. ``abort`` ends the packet at the end of its cycle and
-``o_res.idle`` is high from the next cycle. A bank handed over during an
-``abort`` is not released, because ``cuwb_sts_corr`` clears its own banks.
+``arm`` clears the phases, the reliability flags, the list and the pipeline,
+and the unit waits for the bank of segment 0. ``abort`` ends the packet at the
+end of its cycle and ``o_res.idle`` is high from the next cycle. A bank handed
+over during an ``abort`` is not released, because ``cuwb_sts_corr`` clears its
+own banks.
