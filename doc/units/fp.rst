@@ -408,3 +408,8 @@ once and clears the pending result and the freeze, so ``o_pre_fp.valid``
 falls and ``o_res.idle`` is high in the cycle after the abort. Neither
 produces ``done``. A pass that starts after the abort is processed normally.
 Taps that arrive after an abort without a new first tap are ignored.
+
+The pass geometry (span, noise region and peak tap) is derived from the
+active configuration through four register stages, so the first tap of a pass
+must come at least four cycles after ``arm``. In the block the first pass
+follows ``arm`` by several blocks.
