@@ -1,0 +1,515 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+
+import numpy as np
+
+CHIP_RATE = 499.2e6
+SAMPLE_NS = 1e9 / (2 * CHIP_RATE)
+CARRIER_HZ = 7987.2e6
+SEG_UNIT = 512
+PULSE_SPACING = 8
+CODE_MAX = 128
+SFD_MAX = 64
+
+# pulse shape
+PULSE_ROLLOFF = 0.8
+PULSE_HALF_CHIPS = 8
+
+ADC_MAX = 127
+ADC_MIN = -128
+
+REG_IRQ_EN = 0x014
+REG_ACQ_CFG = 0x044
+REG_NCO_START = 0x048
+REG_BIN_STEP = 0x04C
+REG_PRE_CFG = 0x040
+REG_SFD_CFG = 0x050
+REG_STS_CFG = 0x054
+REG_STS_GAP = 0x058
+REG_STS_OFFSET = 0x05C
+REG_FE_CFG = 0x060
+REG_FP_CFG = 0x064
+REG_FP_CONS = 0x068
+REG_RX_TIMEOUT = 0x06C
+REG_PRE_CODE0 = 0x080
+REG_SFD_PAT0 = 0x0A0
+
+# DONE and every event that ends a packet without a result
+IRQ_PACKET_END = 0x1EB
+
+TERN_BITS = {0: 0b00, 1: 0b01, -1: 0b11}
+
+DEFAULTS = {
+    "seed": 1,
+    "code_len": 31,
+    "spread": 4,
+    "psr": 64,
+    "sfd_len": 8,
+    "seg_count": 1,
+    "seg_len": 16,
+    "gap": 0,
+    "sts_offset": 0,
+    "win_pre": 32,
+    "code_zeros": 0,
+    "channel": "los",
+    "paths": 12,
+    "fp_below_db_max": 12.0,
+    "fp_sep_ns": 3.0,
+    "delay_spread_ns": 15.0,
+    "peak_delay_ns_min": 0.0,
+    "peak_delay_ns_max": 30.0,
+    "snr_db": 10.0,
+    "ppm": 0.0,
+    "start_chips_min": 200,
+    "start_chips_max": 1200,
+    "tail_chips": 4096,
+    "adc_rms": 24.0,
+    "adc_peak": 96.0,
+    "gain_code": 32,
+    "rx_margin_chips": 8192,
+    "sfd_thr": 0x80,
+    "sfd_timeout": 256,
+}
+
+# written only when a case sets one of their fields
+OPTIONAL_REGS = {
+    REG_ACQ_CFG: [("det_factor", 0, 0x80), ("lag_tol", 8, 2), ("bin_count", 12, 0)],
+    REG_NCO_START: [("nco_start", 0, 0)],
+    REG_BIN_STEP: [("bin_step", 0, 0)],
+    REG_FE_CFG: [("dc_shift", 0, 10), ("blank_hold", 8, 4), ("drift_ratio", 16, 0x2000)],
+    REG_FP_CFG: [("noise_factor", 0, 0x60), ("peak_frac", 8, 0x04), ("quantile", 16, 32), ("run_len", 24, 2)],
+    REG_FP_CONS: [("cons_taps", 0, 8), ("cons_pow", 8, 0x40), ("rel_frac", 16, 0x80)],
+}
+
+
+def read_case(path):
+    case = dict(DEFAULTS)
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            key, value = line.split(None, 1)
+            value = value.strip()
+            if isinstance(DEFAULTS.get(key), str):
+                case[key] = value
+                continue
+            try:
+                case[key] = int(value, 0)
+            except ValueError:
+                try:
+                    case[key] = float(value)
+                except ValueError:
+                    case[key] = value
+    case["name"] = os.path.splitext(os.path.basename(path))[0]
+    return case
+
+
+def streams(seed):
+    children = np.random.SeedSequence(seed).spawn(6)
+    names = ["code", "sfd", "channel", "noise", "polarity", "start"]
+    return {name: np.random.default_rng(child) for name, child in zip(names, children)}
+
+
+# preamble code
+
+def lfsr_sequence(degree, taps, state):
+    length = (1 << degree) - 1
+    out = np.empty(length, dtype=np.int8)
+    for i in range(length):
+        out[i] = state & 1
+        feedback = 0
+        for tap in taps:
+            feedback ^= (state >> (degree - tap)) & 1
+        state = (state >> 1) | (feedback << (degree - 1))
+    return out
+
+
+def full_period_taps(degree):
+    found = []
+    length = (1 << degree) - 1
+    for mask in range(1 << (degree - 1)):
+        taps = [degree] + [t for t in range(1, degree) if (mask >> (t - 1)) & 1]
+        seq = lfsr_sequence(degree, taps, 1)
+        if seq.sum() != (length + 1) // 2:
+            continue
+        states = set()
+        state = 1
+        ok = True
+        for _ in range(length):
+            if state in states:
+                ok = False
+                break
+            states.add(state)
+            feedback = 0
+            for tap in taps:
+                feedback ^= (state >> (degree - tap)) & 1
+            state = (state >> 1) | (feedback << (degree - 1))
+        if ok and state == 1:
+            found.append(taps)
+    return found
+
+
+def periodic_sidelobe(code):
+    spectrum = np.fft.fft(code)
+    acf = np.real(np.fft.ifft(spectrum * np.conj(spectrum)))
+    return np.max(np.abs(acf[1:])) / acf[0]
+
+
+def make_code(length, zeros, rng):
+    degree = int(round(np.log2(length + 1)))
+    if (1 << degree) - 1 == length:
+        options = full_period_taps(degree)
+        taps = options[rng.integers(len(options))]
+        state = int(rng.integers(1, 1 << degree))
+        code = 1 - 2 * lfsr_sequence(degree, taps, state).astype(np.int64)
+    else:
+        best = None
+        for _ in range(200):
+            trial = rng.choice([-1, 1], size=length)
+            score = periodic_sidelobe(trial)
+            if best is None or score < best[0]:
+                best = (score, trial)
+        code = best[1].astype(np.int64)
+    if zeros:
+        code[rng.choice(length, size=zeros, replace=False)] = 0
+    return code
+
+
+def sfd_sidelobe(pattern, lead=64, trail=64):
+    length = len(pattern)
+    stream = np.concatenate([np.ones(lead), pattern, np.zeros(trail)])
+    worst = 0.0
+    for end in range(length - 1, len(stream)):
+        window = stream[end - length + 1:end + 1]
+        magnitude = np.sum(np.abs(window))
+        if magnitude == 0 or end == lead + length - 1:
+            continue
+        worst = max(worst, float(np.dot(window, pattern)) / magnitude)
+    return worst
+
+
+def make_sfd(length, rng, tries=400):
+    best = None
+    zeros = length // 4
+    for _ in range(tries):
+        trial = rng.choice([-1, 1], size=length)
+        if zeros:
+            trial[rng.choice(length, size=zeros, replace=False)] = 0
+        if trial[-1] == 0:
+            continue
+        score = sfd_sidelobe(trial)
+        if best is None or score < best[0]:
+            best = (score, trial)
+    return best[1].astype(np.int64), best[0]
+
+
+# transmitted pulses
+
+def packet_pulses(case, code, sfd, polarity, start_chip):
+    length = case["code_len"]
+    spread = case["spread"]
+    symbol = length * spread
+    chips = []
+    amps = []
+    element_chips = np.arange(length) * spread
+    nonzero = code != 0
+
+    for index in range(case["psr"]):
+        chips.append(start_chip + index * symbol + element_chips[nonzero])
+        amps.append(code[nonzero].astype(float))
+
+    sfd_start = start_chip + case["psr"] * symbol
+    for index, value in enumerate(sfd):
+        if value == 0:
+            continue
+        chips.append(sfd_start + index * symbol + element_chips[nonzero])
+        amps.append(value * code[nonzero].astype(float))
+
+    rmarker = sfd_start + len(sfd) * symbol
+    first_sts = rmarker + case["sts_offset"]
+    seg_chips = SEG_UNIT * case["seg_len"]
+    pulses = seg_chips // PULSE_SPACING
+    for segment in range(case["seg_count"]):
+        base = first_sts + segment * (seg_chips + case["gap"])
+        bits = polarity[segment * pulses:(segment + 1) * pulses]
+        chips.append(base + PULSE_SPACING * np.arange(pulses))
+        amps.append(np.where(bits, 1.0, -1.0))
+
+    last_chip = first_sts + (case["seg_count"] - 1) * (seg_chips + case["gap"]) + seg_chips - 1
+    return np.concatenate(chips), np.concatenate(amps), rmarker, last_chip
+
+
+# channel
+
+def pulse_shape(t_chips):
+    t = np.asarray(t_chips, dtype=float)
+    beta = PULSE_ROLLOFF
+    denom = 1.0 - (2.0 * beta * t) ** 2
+    singular = np.abs(denom) < 1e-9
+    safe = np.where(singular, 1.0, denom)
+    value = np.sinc(t) * np.cos(np.pi * beta * t) / safe
+    value = np.where(singular, np.pi / 4 * np.sinc(1.0 / (2.0 * beta)), value)
+    return np.where(np.abs(t) <= PULSE_HALF_CHIPS, value, 0.0)
+
+
+def make_paths(case, rng):
+    first_delay = rng.uniform(0.0, 2.0)
+    if case["channel"] == "los":
+        return np.array([first_delay]), np.array([np.exp(2j * np.pi * rng.uniform())])
+
+    sep = case["fp_sep_ns"] / SAMPLE_NS
+    low = max(sep, case["peak_delay_ns_min"] / SAMPLE_NS)
+    peak_offset = rng.uniform(low, max(low, case["peak_delay_ns_max"] / SAMPLE_NS))
+    below_db = rng.uniform(0.0, case["fp_below_db_max"])
+    gamma = case["delay_spread_ns"] / SAMPLE_NS
+
+    delays = [0.0, peak_offset]
+    powers = [10 ** (-below_db / 10), 1.0]
+    count = max(2, case["paths"])
+    for _ in range(count - 2):
+        delay = rng.uniform(sep, peak_offset + 4 * gamma)
+        if delay < peak_offset:
+            level = powers[0] * rng.uniform(0.1, 1.0)
+        else:
+            level = np.exp(-(delay - peak_offset) / gamma) * rng.exponential(0.5)
+        delays.append(delay)
+        powers.append(min(level, 0.7))
+
+    delays = np.array(delays) + first_delay
+    phases = np.exp(2j * np.pi * rng.uniform(size=len(delays)))
+    return delays, np.sqrt(np.array(powers)) * phases
+
+
+def response(offsets_samples, delays, gains):
+    t = np.asarray(offsets_samples, dtype=float)[..., None] - delays
+    return np.sum(pulse_shape(t / 2.0) * gains, axis=-1)
+
+
+def receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
+    samples = 2 * total_chips
+    ratio = 1.0 + case["ppm"] * 1e-6
+    reach = 2 * PULSE_HALF_CHIPS + 2
+    span = np.arange(-reach, int(np.ceil(delays.max())) + reach + 1)
+    out = np.zeros(samples, dtype=complex)
+
+    if case["ppm"] == 0:
+        train = np.zeros(samples, dtype=complex)
+        np.add.at(train, 2 * pulse_chips, pulse_amps)
+        kernel = response(span, delays, gains)
+        full = np.convolve(train, kernel)
+        shift = -span[0]
+        out[:] = full[shift:shift + samples]
+        return out
+
+    # receiver sample m sits at transmitter time m/2 * ratio chips
+    for lo in range(0, len(pulse_chips), 2048):
+        chips = pulse_chips[lo:lo + 2048]
+        amps = pulse_amps[lo:lo + 2048]
+        centre = np.round(2 * chips / ratio).astype(np.int64)
+        index = centre[:, None] + span[None, :]
+        offset = index * ratio - 2 * chips[:, None]
+        value = amps[:, None] * response(offset, delays, gains)
+        keep = (index >= 0) & (index < samples)
+        flat = index[keep]
+        out += np.bincount(flat, weights=value[keep].real, minlength=samples)
+        out += 1j * np.bincount(flat, weights=value[keep].imag, minlength=samples)
+
+    carrier = np.exp(2j * np.pi * case["ppm"] * 1e-6 * CARRIER_HZ * np.arange(samples) * SAMPLE_NS * 1e-9)
+    return out * carrier
+
+
+def quantise(signal, scale):
+    scaled = signal * scale
+    re = np.round(scaled.real)
+    im = np.round(scaled.imag)
+    clipped = (re > ADC_MAX) | (re < ADC_MIN) | (im > ADC_MAX) | (im < ADC_MIN)
+    re = np.clip(re, ADC_MIN, ADC_MAX).astype(np.int64)
+    im = np.clip(im, ADC_MIN, ADC_MAX).astype(np.int64)
+    return re, im, clipped
+
+
+# register image
+
+def pack_tern(values, words):
+    out = []
+    for word in range(words):
+        data = 0
+        for j in range(16):
+            index = 16 * word + j
+            if index < len(values):
+                data |= TERN_BITS[int(values[index])] << (2 * j)
+        out.append(data)
+    return out
+
+
+def register_writes(case, code, sfd, rx_timeout):
+    writes = [(REG_IRQ_EN, IRQ_PACKET_END)]
+    writes.append((REG_PRE_CFG, case["code_len"] | (case["spread"] << 8)))
+    for word, data in enumerate(pack_tern(code, CODE_MAX // 16)):
+        writes.append((REG_PRE_CODE0 + 4 * word, data))
+    writes.append((REG_SFD_CFG, case["sfd_len"] | (case["sfd_thr"] << 8) | (case["sfd_timeout"] << 16)))
+    for word, data in enumerate(pack_tern(sfd, SFD_MAX // 16)):
+        writes.append((REG_SFD_PAT0 + 4 * word, data))
+    writes.append((REG_STS_CFG, (case["seg_count"] - 1) | (case["seg_len"] << 8) | (case["win_pre"] << 24)))
+    writes.append((REG_STS_GAP, case["gap"]))
+    writes.append((REG_STS_OFFSET, case["sts_offset"]))
+    writes.append((REG_RX_TIMEOUT, rx_timeout))
+
+    for addr, fields in OPTIONAL_REGS.items():
+        if not any(name in case for name, _, _ in fields):
+            continue
+        data = 0
+        for name, shift, reset in fields:
+            data |= (int(case.get(name, reset)) & 0xFFFFFF) << shift
+        writes.append((addr, data & 0xFFFFFFFF))
+    return writes
+
+
+def generate(case, seed=None):
+    if seed is not None:
+        case = dict(case, seed=seed)
+    rng = streams(case["seed"])
+
+    code = make_code(case["code_len"], case["code_zeros"], rng["code"])
+    sfd, sfd_score = make_sfd(case["sfd_len"], rng["sfd"])
+    seg_chips = SEG_UNIT * case["seg_len"]
+    polarity = rng["polarity"].integers(0, 2, size=case["seg_count"] * seg_chips // PULSE_SPACING)
+    start_chip = int(rng["start"].integers(case["start_chips_min"], case["start_chips_max"] + 1))
+    delays, gains = make_paths(case, rng["channel"])
+
+    # blocks hold whole symbols, so the peak lag is the strongest arrival modulo the symbol
+    if "peak_lag" in case:
+        n = 2 * case["code_len"] * case["spread"]
+        strongest = delays[int(np.argmax(np.abs(gains)))]
+        shift = (case["peak_lag"] - int(round(strongest)) - 2 * start_chip) % n
+        start_chip += shift // 2
+
+    chips, amps, rmarker, last_chip = packet_pulses(case, code, sfd, polarity, start_chip)
+    total_chips = last_chip + 1 + case["tail_chips"]
+    clean = receive(case, chips, amps, delays, gains, total_chips)
+
+    # noise from the preamble power
+    symbol = case["code_len"] * case["spread"]
+    pre_lo = 2 * start_chip
+    pre_hi = 2 * (start_chip + case["psr"] * symbol)
+    signal_power = np.mean(np.abs(clean[pre_lo:pre_hi]) ** 2)
+    noise_power = signal_power / 10 ** (case["snr_db"] / 10)
+
+    # a first-path SNR after STS correlation overrides the sample SNR
+    total_pulses = case["seg_count"] * seg_chips // PULSE_SPACING
+    fp_power = np.max(np.abs(response(np.round(delays[0]) + np.arange(-1, 2), delays, gains)) ** 2)
+    if "fp_snr_db" in case:
+        noise_power = total_pulses * fp_power / 10 ** (case["fp_snr_db"] / 10)
+    fp_snr_post = 10 * np.log10(total_pulses * fp_power / noise_power)
+    noise = np.sqrt(noise_power / 2) * (rng["noise"].standard_normal(len(clean)) + 1j * rng["noise"].standard_normal(len(clean)))
+    # rms target, lowered where sparse pulses would clip
+    peak = max(np.max(np.abs(clean.real)), np.max(np.abs(clean.imag)))
+    scale = min(case["adc_rms"] / np.sqrt((signal_power + noise_power) / 2), case["adc_peak"] / peak)
+    re, im, clipped = quantise(clean + noise, scale)
+
+    # truth at the rmarker, in samples from sample 0
+    ratio = 1.0 + case["ppm"] * 1e-6
+    strongest = int(np.argmax(np.abs(gains)))
+    fp_sample = (2 * rmarker + delays[0]) / ratio
+    peak_sample = (2 * rmarker + delays[strongest]) / ratio
+    cir_base = int(np.floor(delays[0])) - 16
+    taps = np.arange(cir_base, cir_base + 256)
+    per_pulse = scale * response(taps, delays, gains)
+    nonzero = int(np.count_nonzero(code))
+
+    rx_timeout = (rmarker + case["rx_margin_chips"] + 255) // 256
+    return {
+        "case": case,
+        "code": code,
+        "sfd": sfd,
+        "polarity": polarity,
+        "re": re.reshape(total_chips, 2),
+        "im": im.reshape(total_chips, 2),
+        "sat": clipped.reshape(total_chips, 2).any(axis=1),
+        "regs": register_writes(case, code, sfd, rx_timeout),
+        "truth": {
+            "case": case["name"],
+            "seed": case["seed"],
+            "chips": total_chips,
+            "start_chip": start_chip,
+            "rmarker_chip": rmarker,
+            "last_sts_chip": last_chip,
+            "fp_sample": f"{fp_sample:.6f}",
+            "peak_sample": f"{peak_sample:.6f}",
+            "peak_lag": int(round(2 * start_chip + delays[strongest])) % (2 * symbol),
+            "fp_below_peak_db": f"{-20 * np.log10(abs(gains[0]) / abs(gains[strongest])):.3f}",
+            "paths": len(delays),
+            "path_delay": ",".join(f"{d:.4f}" for d in delays),
+            "path_re": ",".join(f"{g.real:.6f}" for g in gains),
+            "path_im": ",".join(f"{g.imag:.6f}" for g in gains),
+            "snr_db": f"{10 * np.log10(signal_power / noise_power):.2f}",
+            "fp_snr_post_db": f"{fp_snr_post:.2f}",
+            "ppm": f"{case['ppm']:.3f}",
+            "scale": f"{scale:.6f}",
+            "noise_rms": f"{np.sqrt(noise_power / 2) * scale:.4f}",
+            "sat_chips": int(clipped.reshape(total_chips, 2).any(axis=1).sum()),
+            "sfd_sidelobe": f"{sfd_score:.4f}",
+            "code_nonzero": nonzero,
+            "sts_pulses": total_pulses,
+            "cir_base": cir_base,
+            "cir_re": ",".join(f"{v:.4f}" for v in per_pulse.real),
+            "cir_im": ",".join(f"{v:.4f}" for v in per_pulse.imag),
+            "cir_pre_re": ",".join(f"{v:.3f}" for v in nonzero * per_pulse.real),
+            "cir_pre_im": ",".join(f"{v:.3f}" for v in nonzero * per_pulse.imag),
+            "cir_sts_re": ",".join(f"{v:.1f}" for v in total_pulses * per_pulse.real),
+            "cir_sts_im": ",".join(f"{v:.1f}" for v in total_pulses * per_pulse.imag),
+        },
+    }
+
+
+def write_stimulus(result, folder):
+    os.makedirs(folder, exist_ok=True)
+    case = result["case"]
+
+    with open(os.path.join(folder, "regs.txt"), "w") as handle:
+        for addr, data in result["regs"]:
+            handle.write(f"{addr:03x} {data:08x}\n")
+
+    re = result["re"]
+    im = result["im"]
+    sat = result["sat"].astype(int)
+    gain = case["gain_code"]
+    lines = [f"{re[c, 0]} {im[c, 0]} {re[c, 1]} {im[c, 1]} {sat[c]} {gain}\n" for c in range(len(sat))]
+    with open(os.path.join(folder, "adc.txt"), "w") as handle:
+        handle.writelines(lines)
+
+    bits = result["polarity"]
+    with open(os.path.join(folder, "sts.txt"), "w") as handle:
+        beats = len(bits) // 32
+        for beat in range(beats):
+            word = 0
+            for j in range(32):
+                word |= int(bits[32 * beat + j]) << j
+            handle.write(f"{word:08x} {int(beat == beats - 1)}\n")
+
+    with open(os.path.join(folder, "truth.txt"), "w") as handle:
+        for key, value in result["truth"].items():
+            handle.write(f"{key} {value}\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Corridor-UWB channel and stimulus generator")
+    parser.add_argument("case", help="test case file")
+    parser.add_argument("folder", help="stimulus folder to write")
+    parser.add_argument("--seed", type=int, help="override the case seed")
+    parser.add_argument("--check", action="store_true", help="correlate the samples against the code")
+    args = parser.parse_args(argv)
+
+    result = generate(read_case(args.case), args.seed)
+    write_stimulus(result, args.folder)
+    if args.check:
+        from chan_check import check
+        return 0 if check(result) else 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,69 @@
+TB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+TB_BUILD := $(TB_ROOT)/build/tb
+TB_OBJ := $(TB_BUILD)/obj
+TB_BIN := $(TB_OBJ)/Vcuwb_tb
+TB_RUN := $(TB_BUILD)/run
+TB_PYTHON ?= python3
+TB_JOBS ?= 2
+
+TB_RTL_F ?= rtl/cuwb.f
+TB_SRC := dv/tb/cuwb_tb_if.sv dv/tb/cuwb_tb_pkg.sv dv/tb/cuwb_tb.sv
+TB_DEPS := $(addprefix $(TB_ROOT)/,$(TB_SRC) dv/tb/cuwb_tb_model.svh $(TB_RTL_F)) \
+  $(wildcard $(addprefix $(TB_ROOT)/,$(shell cd $(TB_ROOT) && cat $(TB_RTL_F) rtl/*/*.f 2>/dev/null | grep '\.sv$$')))
+TB_MODEL_SRC := $(filter-out %main.cpp,$(wildcard $(TB_ROOT)/dv/model/*.cpp))
+TB_CASES := $(sort $(wildcard $(TB_ROOT)/dv/tests/cases/*.txt))
+TB_NAMES := $(basename $(notdir $(TB_CASES)))
+TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix /result,$(TB_NAMES)))
+
+# Lint and style warnings are waived here because make lint owns them, and
+# SYMRSVDWORD only reports that Verilator renames the ctrl_t field abort. The
+# unique x-assign and x-initial options let +verilator+rand+reset+2 randomise
+# every register at time zero.
+TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --build-jobs $(TB_JOBS) \
+  --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
+  --top-module cuwb_tb -Idv/tb -Mdir $(TB_OBJ) -o Vcuwb_tb \
+  -CFLAGS "-O2 -I$(TB_ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+
+.PHONY: tb-build test-top tb-force
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_DEPS) $(TB_MODEL_SRC)
+	@mkdir -p $(TB_OBJ)
+	cd $(TB_ROOT) && verilator $(TB_VFLAGS) -f $(TB_RTL_F) $(TB_SRC) $(TB_MODEL_SRC) > $(TB_BUILD)/build.log 2>&1 \
+	  || { rm -f $(TB_BIN); grep -E '^%(Error|Warning)' $(TB_BUILD)/build.log | head -40; tail -5 $(TB_BUILD)/build.log; exit 1; }
+
+# A case that cannot generate, build or finish is recorded as failed, so the
+# summary below still counts it.
+$(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
+	@rm -rf $(TB_RUN)/$* && mkdir -p $(TB_RUN)/$*
+	@seed=$$(awk '$$1 == "seed" { print $$2 }' $<); \
+	if [ ! -x $(TB_BIN) ]; then \
+	  echo "FAIL $* seed $$seed: testbench not built" > $@; \
+	elif ! $(TB_PYTHON) $(TB_ROOT)/dv/chan/cuwb_chan.py $< $(TB_RUN)/$*/stim > $(TB_RUN)/$*/chan.log 2>&1; then \
+	  echo "FAIL $* seed $$seed: channel model failed" > $@; \
+	else \
+	  $(TB_BIN) +case=$< +stim=$(TB_RUN)/$*/stim +name=$* +seed=$$seed \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 > $(TB_RUN)/$*/sim.log 2>&1 || true; \
+	  if grep -q '^RESULT PASS' $(TB_RUN)/$*/sim.log; then \
+	    grep '^RESULT' $(TB_RUN)/$*/sim.log | sed 's/^RESULT //' > $@; \
+	  else \
+	    { grep '^RESULT' $(TB_RUN)/$*/sim.log | sed 's/^RESULT //' | grep . \
+	      || echo "FAIL $* seed $$seed: simulation ended without a result"; } > $@; \
+	  fi; \
+	fi; \
+	cat $@; \
+	grep -m 12 -E '^(MISMATCH|ERROR|%Error|%Fatal)' $(TB_RUN)/$*/sim.log 2>/dev/null || true
+
+# A failed build still runs the cases, which then fail one by one.
+test-top:
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk tb-build || true
+	@rm -rf $(TB_RUN)
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) $(TB_RESULTS) || true
+	@passed=0; failed=0; \
+	for name in $(TB_NAMES); do \
+	  if grep -q '^PASS' $(TB_RUN)/$$name/result 2>/dev/null; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
