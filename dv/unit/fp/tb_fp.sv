@@ -1,0 +1,866 @@
+// driven and sampled through the virtual interface
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+
+interface fp_if (
+  input logic clk
+);
+  import cuwb_pkg::*;
+
+  logic      rst_n;
+  ctrl_t     ctrl;
+  cfg_t      cfg;
+  cir_t      pre_cir;
+  cir_t      sts_cir;
+  acq_evt_t  acq_evt;
+  sfd_evt_t  sfd_evt;
+  feed_evt_t feed_evt;
+  fe_evt_t   fe_evt;
+  pre_fp_t   pre_fp;
+  fp_res_t   res;
+endinterface
+
+package tb_fp_pkg;
+  import cuwb_pkg::*;
+
+  import "DPI-C" function void cuwb_model_cfg_reset();
+  import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
+  import "DPI-C" function void cuwb_model_fp_start(input int sts);
+  import "DPI-C" function void cuwb_model_fp_tap(input int addr, input longint unsigned pow);
+  import "DPI-C" function void cuwb_model_fp_eval(input int win_base, input int pre_fp);
+  import "DPI-C" function void cuwb_model_fp_eval_ts(input int win_base, input int pre_fp, input int slip,
+                                                     input int unsigned frac_sum, input int frac_rmarker);
+  import "DPI-C" function longint cuwb_model_fp_result(input int field);
+
+  localparam int REG_PRE_CFG = 'h040;
+  localparam int REG_STS_CFG = 'h054;
+  localparam int REG_STS_OFFSET = 'h05C;
+  localparam int REG_FP_CFG = 'h064;
+  localparam int REG_FP_CONS = 'h068;
+
+  localparam int FP_NO_FP = 0;
+  localparam int FP_INCONSISTENT = 1;
+  localparam int FP_TS_REL = 2;
+  localparam int FP_TAP = 3;
+  localparam int FP_FRAC = 4;
+  localparam int FP_POW = 5;
+  localparam int FP_PEAK_POW = 6;
+  localparam int FP_NOISE = 7;
+  localparam int FP_QUALITY = 8;
+  localparam int FP_PRE_TAP = 11;
+
+  // fixed latencies after the last tap of a pass
+  localparam int PRE_DONE = 36;
+  localparam int PRE_PENDING = 37;
+  localparam int STS_DONE = 58;
+
+  localparam longint unsigned POW_MAX = (64'd1 << POW_W) - 1;
+
+  class rng;
+    local int unsigned state;
+
+    function new(int unsigned seed);
+      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
+      if (state == 0) state = 1;
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int range(int lo, int hi);
+      return lo + int'(next() % unsigned'(hi - lo + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return (next() % 100) < unsigned'(percent);
+    endfunction
+
+    function real uniform();
+      return (real'(next()) + 1.0) / 4294967297.0;
+    endfunction
+  endclass
+
+  class scoreboard;
+    int passed;
+    int failed;
+    string test;
+    longint cycle;
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        if (failed <= 40) $display("MISMATCH %s cycle %0d: %s", test, cycle, what);
+      end
+    endfunction
+  endclass
+
+  // configuration of one packet, kept as register fields
+  class fp_config;
+    int code_len = 127;
+    int spread = 4;
+    int seg_count = 1;
+    int seg_len = 16;
+    int win_pre = 32;
+    int sts_offset = 0;
+    int noise_factor = 'h60;
+    int peak_frac = 'h04;
+    int quantile = 32;
+    int run_len = 2;
+    int cons_taps = 8;
+    int cons_pow = 'h40;
+    int rel_frac = 'h80;
+
+    function int sym_smp();
+      return 2 * code_len * spread;
+    endfunction
+
+    function int peak_tap();
+      return sym_smp() >= 4 * PRE_SPAN ? PRE_SPAN : sym_smp() / 4;
+    endfunction
+
+    function void randomize_fields(rng random);
+      int pairs[5][2] = '{'{31, 4}, '{64, 1}, '{127, 4}, '{64, 8}, '{127, 2}};
+      int pick = random.range(0, 4);
+      code_len = pairs[pick][0];
+      spread = pairs[pick][1];
+      seg_count = random.range(1, 4);
+      seg_len = random.chance(50) ? 16 : random.range(16, 256);
+      win_pre = random.chance(50) ? 32 : random.range(0, 255);
+      sts_offset = random.range(0, 1 << 19);
+      noise_factor = random.chance(50) ? 'h60 : random.range(8, 255);
+      peak_frac = random.chance(50) ? 'h04 : random.range(0, 255);
+      quantile = random.chance(50) ? 32 : random.range(0, 63);
+      run_len = random.chance(50) ? 2 : random.range(1, 7);
+      cons_taps = random.chance(50) ? 8 : random.range(0, 255);
+      cons_pow = random.chance(50) ? 'h40 : random.range(0, 255);
+    endfunction
+
+    function void write_model();
+      cuwb_model_cfg_reset();
+      cuwb_model_cfg_write(REG_PRE_CFG, code_len | (spread << 8));
+      cuwb_model_cfg_write(REG_STS_CFG, (seg_count - 1) | (seg_len << 8) | (win_pre << 24));
+      cuwb_model_cfg_write(REG_STS_OFFSET, sts_offset);
+      cuwb_model_cfg_write(REG_FP_CFG, noise_factor | (peak_frac << 8) | (quantile << 16) | (run_len << 24));
+      cuwb_model_cfg_write(REG_FP_CONS, cons_taps | (cons_pow << 8) | (rel_frac << 16));
+    endfunction
+
+    function cfg_t make_cfg();
+      cfg_t cfg = '0;
+      cfg.code_len = CODE_LEN_W'(code_len);
+      cfg.spread = SPREAD_W'(spread);
+      cfg.det_factor = 8'h80;
+      cfg.lag_tol = 4'd2;
+      cfg.sfd_len = 7'd8;
+      cfg.sfd_thr = 8'h80;
+      cfg.sfd_timeout = 12'd256;
+      cfg.seg_count_m1 = SEG_W'(seg_count - 1);
+      cfg.seg_len = SEG_LEN_W'(seg_len);
+      cfg.sts_offset = OFS_W'(sts_offset);
+      cfg.win_pre = 8'(win_pre);
+      cfg.dc_shift = 4'd10;
+      cfg.blank_hold = 8'd4;
+      cfg.drift_ratio = 16'h2000;
+      cfg.rel_frac = 8'(rel_frac);
+      cfg.noise_factor = 8'(noise_factor);
+      cfg.peak_frac = 8'(peak_frac);
+      cfg.quantile = 6'(quantile);
+      cfg.run_len = 3'(run_len);
+      cfg.cons_taps = 8'(cons_taps);
+      cfg.cons_pow = 8'(cons_pow);
+      return cfg;
+    endfunction
+  endclass
+
+  // tap powers of one pass
+  class cir_shape;
+    longint unsigned pow[];
+    real mean;
+
+    function new(int taps);
+      pow = new[taps];
+      foreach (pow[k]) pow[k] = 0;
+    endfunction
+
+    function void add(int tap, real value);
+      real total;
+      if (tap < 0 || tap >= pow.size()) return;
+      total = real'(pow[tap]) + value;
+      pow[tap] = total >= real'(POW_MAX) ? POW_MAX : longint'(total);
+    endfunction
+
+    function void noise(rng random, real mean);
+      this.mean = mean;
+      foreach (pow[k]) add(k, -mean * $ln(random.uniform()));
+    endfunction
+
+    // a path with its pulse spread over the neighbouring taps
+    function void path(rng random, int tap, real power);
+      real side = 0.05 + 0.5 * random.uniform();
+      real lead = side * (0.3 + 1.4 * random.uniform());
+      add(tap, power);
+      add(tap - 1, power * lead);
+      add(tap + 1, power * side);
+      add(tap - 2, power * lead * lead * 0.5);
+      add(tap + 2, power * side * side * 0.5);
+    endfunction
+  endclass
+
+  typedef struct {
+    bit valid;
+    bit first;
+    bit last;
+    bit sts;
+    int addr;
+    longint unsigned pow;
+  } beat_t;
+
+  // cycle-by-cycle stimulus of one packet
+  class fp_schedule;
+    beat_t beat[$];
+    bit blk_start[$];
+    bit match[$];
+    int slip[$];
+    bit abort[$];
+    int reset_at = -1;
+
+    function void idle(int cycles);
+      repeat (cycles) begin
+        beat_t none = '{default: 0};
+        beat.push_back(none);
+        blk_start.push_back(1'b0);
+        match.push_back(1'b0);
+        slip.push_back(0);
+        abort.push_back(1'b0);
+      end
+    endfunction
+
+    function int now();
+      return beat.size();
+    endfunction
+
+    // taps in order with random idle cycles, returning the cycle of the last tap
+    function int pass(rng random, cir_shape shape, int order[$], bit sts, int gap_percent);
+      foreach (order[k]) begin
+        beat_t b;
+        while (random.chance(gap_percent)) idle(1);
+        b.valid = 1'b1;
+        b.first = k == 0;
+        b.last = k == order.size() - 1;
+        b.sts = sts;
+        b.addr = order[k];
+        b.pow = shape.pow[order[k]];
+        idle(1);
+        beat[$] = b;
+      end
+      return now() - 1;
+    endfunction
+
+    function void mark_blk_start(int cycle);
+      if (cycle >= now()) idle(cycle - now() + 1);
+      blk_start[cycle] = 1'b1;
+    endfunction
+
+    function void mark_match(int cycle, int slip_value);
+      if (cycle >= now()) idle(cycle - now() + 1);
+      match[cycle] = 1'b1;
+      slip[cycle] = slip_value;
+    endfunction
+
+    function void mark_abort(int cycle);
+      if (cycle >= now()) idle(cycle - now() + 1);
+      abort[cycle] = 1'b1;
+    endfunction
+  endclass
+
+  typedef struct {
+    bit no_fp;
+    bit inconsistent;
+    longint ts_rel;
+    int fp_tap;
+    int fp_frac;
+    int fp_pow;
+    int peak_pow;
+    int noise;
+    int quality;
+    int pre_fp;
+  } result_t;
+
+  class fp_env;
+    virtual fp_if vif;
+    scoreboard sb;
+    rng random;
+    fp_config cfg;
+
+    // feed values held through the packet
+    int unsigned win_base;
+    int unsigned frac_sum;
+    int unsigned frac_rmarker;
+
+    // expected state
+    bit pending_valid;
+    int pending_tap;
+    bit published_valid;
+    int published_tap;
+    bit frozen;
+    int frozen_tap;
+    int slip_latched;
+    bit slip_taken;
+    bit in_pass;
+    bit sts_seen;
+    int frozen_at;
+    int busy_from;
+    int busy_until;
+    int done_at;
+    bit result_valid;
+    result_t expected;
+    int incoming_tap;
+    int incoming_at;
+    int passes;
+    int results;
+
+    function new(virtual fp_if vif, scoreboard sb);
+      this.vif = vif;
+      this.sb = sb;
+    endfunction
+
+    function void clear_inputs();
+      vif.ctrl = '0;
+      vif.pre_cir = '0;
+      vif.sts_cir = '0;
+      vif.acq_evt = '0;
+      vif.sfd_evt = '0;
+      vif.feed_evt = '0;
+      vif.fe_evt = '0;
+    endfunction
+
+    function void clear_expected();
+      pending_valid = 1'b0;
+      published_valid = 1'b0;
+      frozen = 1'b0;
+      slip_latched = 0;
+      slip_taken = 1'b0;
+      in_pass = 1'b0;
+      sts_seen = 1'b0;
+      busy_from = -1;
+      busy_until = -1;
+      done_at = -1;
+      result_valid = 1'b0;
+      expected = '{default: 0};
+      incoming_at = -1;
+    endfunction
+
+    task automatic reset_dut(int cycles);
+      vif.rst_n = 1'b0;
+      clear_inputs();
+      repeat (cycles) @(posedge vif.clk);
+      #1;
+      vif.rst_n = 1'b1;
+      clear_expected();
+    endtask
+
+    function result_t sts_expected();
+      result_t r;
+      longint unsigned units = longint'(cfg.seg_count) * cfg.seg_len;
+      longint ft;
+      longint sample;
+      longint formula;
+      r.no_fp = cuwb_model_fp_result(FP_NO_FP) != 0;
+      r.inconsistent = cuwb_model_fp_result(FP_INCONSISTENT) != 0;
+      r.fp_tap = int'(cuwb_model_fp_result(FP_TAP));
+      r.fp_frac = int'(cuwb_model_fp_result(FP_FRAC));
+      r.fp_pow = int'(cuwb_model_fp_result(FP_POW));
+      r.peak_pow = int'(cuwb_model_fp_result(FP_PEAK_POW));
+      r.noise = int'(cuwb_model_fp_result(FP_NOISE));
+      r.quality = int'(cuwb_model_fp_result(FP_QUALITY));
+      r.pre_fp = frozen ? frozen_tap : 0;
+
+      r.ts_rel = cuwb_model_fp_result(FP_TS_REL);
+
+      // the timestamp formula again, as a check on the model
+      ft = longint'((longint'(frac_sum) + 128 * units) / (256 * units)) - longint'((frac_rmarker + 2) / 4);
+      sample = longint'(win_base) - 2 * longint'(cfg.sts_offset) + r.fp_tap + slip_latched;
+      formula = r.no_fp ? 0 : 64 * sample + r.fp_frac + ft;
+      formula = longint'(signed'(formula[TS_W-1:0]));
+      sb.check(formula == r.ts_rel, $sformatf("model ts_rel %0d, chapter formula %0d", r.ts_rel, formula));
+      return r;
+    endfunction
+
+    function void check_result(result_t r, string when);
+      fp_res_t o = vif.res;
+      sb.check(o.no_fp == r.no_fp && o.inconsistent == r.inconsistent && longint'(o.ts_rel) == r.ts_rel &&
+               int'(o.fp_tap) == r.fp_tap && int'(o.fp_frac) == r.fp_frac && int'(o.fp_pow) == r.fp_pow &&
+               int'(o.peak_pow) == r.peak_pow && int'(o.noise) == r.noise && int'(o.quality) == r.quality &&
+               int'(o.pre_fp) == r.pre_fp,
+               $sformatf({"%s: no_fp %0d incons %0d ts %0d tap %0d frac %0d fp_pow %0h peak %0h noise %0h ",
+                          "quality %0d pre_fp %0d; expected %0d %0d %0d %0d %0d %0h %0h %0h %0d %0d"},
+                         when, o.no_fp, o.inconsistent, o.ts_rel, o.fp_tap, o.fp_frac, o.fp_pow, o.peak_pow,
+                         o.noise, o.quality, o.pre_fp, r.no_fp, r.inconsistent, r.ts_rel, r.fp_tap, r.fp_frac,
+                         r.fp_pow, r.peak_pow, r.noise, r.quality, r.pre_fp));
+    endfunction
+
+    // Runs a schedule. The arm is in cycle 0, after a reset or an earlier packet.
+    task automatic run(fp_schedule plan);
+      int last = plan.now() + STS_DONE + 20;
+      bit skip_check;
+      plan.idle(STS_DONE + 21);
+      for (int t = 0; t <= last; t++) begin
+        beat_t b = plan.beat[t];
+        cir_t cir = '0;
+        ctrl_t ctrl = '0;
+        sb.cycle++;
+        skip_check = 1'b0;
+
+        if (t == 0) begin
+          ctrl.arm = 1'b1;
+          clear_expected();
+          skip_check = 1'b1;
+        end
+        if (plan.abort[t]) begin
+          ctrl.abort = 1'b1;
+          pending_valid = 1'b0;
+          frozen = 1'b0;
+          in_pass = 1'b0;
+          busy_until = -1;
+          done_at = -1;
+          incoming_at = -1;
+          skip_check = 1'b1;
+          sts_seen = 1'b1;
+        end
+
+        // inputs
+        vif.ctrl = ctrl;
+        vif.acq_evt = '0;
+        vif.acq_evt.blk_start = plan.blk_start[t];
+        vif.sfd_evt = '0;
+        vif.sfd_evt.match = plan.match[t];
+        vif.fe_evt = '0;
+        vif.fe_evt.slip = SLIP_W'(plan.match[t] ? plan.slip[t] : random.range(-128, 127));
+        vif.feed_evt = '0;
+        vif.feed_evt.win_base = SIDX_W'(win_base);
+        vif.feed_evt.frac_sum = frac_sum;
+        vif.feed_evt.frac_rmarker = FRAC_W'(frac_rmarker);
+        cir.valid = b.valid;
+        cir.first = b.first;
+        cir.last = b.last;
+        cir.addr = LAG_W'(b.addr);
+        cir.pow = POW_W'(b.pow);
+        vif.pre_cir = b.valid && !b.sts ? cir : '0;
+        vif.sts_cir = b.valid && b.sts ? cir : '0;
+        if (t == plan.reset_at) vif.rst_n = 1'b0;
+
+        // publication, then freeze
+        if (incoming_at == t) begin
+          pending_valid = 1'b1;
+          pending_tap = incoming_tap;
+          incoming_at = -1;
+        end
+        if (plan.blk_start[t] && pending_valid && !frozen) begin
+          published_valid = 1'b1;
+          published_tap = pending_tap;
+          pending_valid = 1'b0;
+        end
+        if (plan.match[t] && !slip_taken && !plan.abort[t]) begin
+          slip_latched = plan.slip[t];
+          slip_taken = 1'b1;
+        end
+        if (plan.match[t] && !frozen && !plan.abort[t]) begin
+          frozen = 1'b1;
+          frozen_at = t;
+          frozen_tap = published_valid ? published_tap : cfg.peak_tap();
+        end
+
+        // model, tap by tap
+        if (b.valid && !plan.abort[t] && (b.first || in_pass)) begin
+          if (b.first) begin
+            cuwb_model_fp_start(b.sts);
+            in_pass = 1'b1;
+            busy_from = t + 1;
+            busy_until = 1 << 30;
+            if (b.sts) begin
+              result_valid = 1'b0;
+              sts_seen = 1'b1;
+            end
+          end
+          cuwb_model_fp_tap(b.addr, b.pow);
+          if (b.last) begin
+            in_pass = 1'b0;
+            passes++;
+            if (b.sts) begin
+              cuwb_model_fp_eval_ts(int'(win_base), frozen ? frozen_tap : 0, slip_latched, frac_sum,
+                                    int'(frac_rmarker));
+              busy_until = t + STS_DONE;
+              done_at = t + STS_DONE;
+            end else begin
+              cuwb_model_fp_eval(0, 0);
+              busy_until = t + PRE_DONE;
+              if (cuwb_model_fp_result(FP_NO_FP) == 0) begin
+                incoming_tap = int'(cuwb_model_fp_result(FP_PRE_TAP));
+                incoming_at = t + PRE_PENDING;
+              end
+            end
+          end
+        end
+        if (t == done_at) begin
+          expected = sts_expected();
+          result_valid = 1'b1;
+        end
+
+        #3;
+
+        // outputs of this cycle
+        if (vif.rst_n && !skip_check) begin
+          bit idle_expected = !(t >= busy_from && t < busy_until);
+          sb.check(vif.res.idle == idle_expected, $sformatf("idle %0d, expected %0d", vif.res.idle, idle_expected));
+          sb.check(vif.pre_fp.valid == (frozen && t > frozen_at),
+                   $sformatf("pre_fp valid %0d, frozen %0d since %0d", vif.pre_fp.valid, frozen, frozen_at));
+          if (vif.pre_fp.valid && frozen)
+            sb.check(int'(vif.pre_fp.tap) == frozen_tap,
+                     $sformatf("pre_fp tap %0d, expected %0d", vif.pre_fp.tap, frozen_tap));
+          if (!sts_seen) begin
+            fp_res_t cleared = vif.res;
+            cleared.idle = 1'b0;
+            cleared.pre_fp = '0;
+            sb.check(cleared == '0, "result fields not cleared after arm");
+          end
+          sb.check(vif.res.done == (t == done_at), $sformatf("done %0d at %0d", vif.res.done, done_at));
+          if (result_valid) begin
+            check_result(expected, t == done_at ? "result" : "held result");
+            if (t == done_at) results++;
+          end
+        end
+
+        @(posedge vif.clk);
+        #1;
+        if (t == plan.reset_at) begin
+          repeat (3) @(posedge vif.clk);
+          #1;
+          vif.rst_n = 1'b1;
+          clear_expected();
+          #3;
+          sb.check(vif.res.idle && !vif.pre_fp.valid && !vif.res.done, "outputs in the first cycle after reset");
+          return;
+        end
+      end
+    endtask
+  endclass
+
+endpackage
+
+module tb_fp;
+  import cuwb_pkg::*;
+  import tb_fp_pkg::*;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  fp_if bus (.clk(clk));
+
+  cuwb_fp dut (
+    .i_clk     (clk),
+    .i_rst_n   (bus.rst_n),
+    .i_ctrl    (bus.ctrl),
+    .i_cfg     (bus.cfg),
+    .i_pre_cir (bus.pre_cir),
+    .i_sts_cir (bus.sts_cir),
+    .i_acq_evt (bus.acq_evt),
+    .i_sfd_evt (bus.sfd_evt),
+    .i_feed_evt(bus.feed_evt),
+    .i_fe_evt  (bus.fe_evt),
+    .o_pre_fp  (bus.pre_fp),
+    .o_res     (bus.res)
+  );
+
+  scoreboard sb;
+  fp_env env;
+  rng random;
+
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    sb.check(1'b0, "watchdog: suite did not finish in 2,000,000 cycles");
+    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    $fatal(1, "fp unit test hung");
+  end
+
+  function automatic void order_ascending(int count, ref int order[$]);
+    order.delete();
+    for (int k = 0; k < count; k++) order.push_back(k);
+  endfunction
+
+  // preamble pass around the peak tap, with an optional earlier path
+  function automatic cir_shape preamble_cir(fp_config cfg, int early);
+    cir_shape shape = new(cfg.sym_smp());
+    real mean = 2.0 ** random.range(2, 36);
+    int peak = cfg.peak_tap() + random.range(-2, 2);
+    shape.noise(random, mean);
+    shape.path(random, peak, mean * (10.0 ** (random.range(15, 40) / 10.0)));
+    if (early > 0) shape.path(random, peak - early, mean * (10.0 ** (random.range(8, 30) / 10.0)));
+    return shape;
+  endfunction
+
+  function automatic cir_shape sts_cir(fp_config cfg, int first, int peak, real first_db, real snr_db);
+    cir_shape shape = new(NTAP);
+    real mean = 2.0 ** random.range(0, 32);
+    shape.noise(random, mean);
+    if (peak >= 0) shape.path(random, peak, mean * (10.0 ** (snr_db / 10.0)));
+    if (first >= 0 && first != peak) shape.path(random, first, mean * (10.0 ** ((snr_db - first_db) / 10.0)));
+    return shape;
+  endfunction
+
+  function automatic void add_pre_pass(fp_schedule plan, fp_config cfg, int gap_percent);
+    int order[$];
+    order_ascending(cfg.sym_smp(), order);
+    order.shuffle();
+    void'(plan.pass(random, preamble_cir(cfg, random.chance(50) ? random.range(3, 40) : 0), order, 1'b0,
+                    gap_percent));
+  endfunction
+
+  function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent);
+    int order[$];
+    order_ascending(NTAP, order);
+    return plan.pass(random, shape, order, 1'b1, gap_percent);
+  endfunction
+
+  task automatic start(string name, int unsigned seed, fp_config cfg);
+    sb.test = name;
+    random = new(seed);
+    env.random = random;
+    env.cfg = cfg;
+    cfg.write_model();
+    bus.cfg = cfg.make_cfg();
+    env.win_base = random.range(0, (1 << 25) - 1);
+    env.frac_rmarker = random.range(0, 255);
+    env.frac_sum = random.range(0, 255) * 64 * cfg.seg_count * cfg.seg_len + random.range(0, 4000);
+    env.passes = 0;
+    env.results = 0;
+  endtask
+
+  task automatic finish(string name, int before_passed, int before_failed);
+    $display("%-18s %0d passes, %0d results (no_fp %0d, tap %0d.%0d, pre_fp %0d): %0d checks, %0d failed", name,
+             env.passes, env.results, env.expected.no_fp, env.expected.fp_tap, env.expected.fp_frac,
+             env.expected.pre_fp, sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
+  endtask
+
+  // preamble passes with block starts, the match, then the STS pass
+  task automatic packet(string name, int unsigned seed, fp_config cfg, int kind, int lead = 8);
+    fp_schedule plan = new();
+    int before_passed = sb.passed;
+    int before_failed = sb.failed;
+    int last;
+    int match_at;
+    cir_shape shape;
+    start(name, seed, cfg);
+    plan.idle(lead + (lead > 4 ? random.range(0, 4) : 0));
+
+    // preamble passes
+    if (lead < 8) begin
+      add_pre_pass(plan, cfg, 0);
+      plan.idle(PRE_DONE + 1);
+    end
+    repeat (random.range(0, 3)) begin
+      add_pre_pass(plan, cfg, random.range(0, 30));
+      last = plan.now() - 1;
+      plan.mark_blk_start(last + random.range(PRE_PENDING - 3, PRE_PENDING + 60));
+      plan.idle(random.range(PRE_DONE + 1, 80));
+    end
+    match_at = plan.now() + random.range(0, 20);
+    plan.mark_match(match_at, random.range(-128, 127));
+    if (random.chance(30)) plan.mark_match(match_at + random.range(1, 10), random.range(-128, 127));
+    plan.idle(random.range(0, 30));
+
+    // sts pass
+    case (kind)
+      0: shape = sts_cir(cfg, random.range(0, 255), random.range(0, 255), random.range(0, 15), random.range(8, 40));
+      1: begin
+        real first_pow;
+        shape = sts_cir(cfg, -1, random.range(5, 40), 0, random.range(30, 40));
+        first_pow = shape.mean * (10.0 ** (random.range(20, 28) / 10.0));
+        shape.add(0, first_pow);
+        shape.add(1, first_pow * 0.6);
+      end
+      2: shape = sts_cir(cfg, 255, 255, 0, random.range(15, 40));
+      3: begin
+        int peak = random.range(60, 250);
+        shape = sts_cir(cfg, peak - 30, peak, random.range(6, 12), random.range(25, 40));
+      end
+      4: shape = sts_cir(cfg, -1, -1, 0, 0);
+      5: begin
+        shape = sts_cir(cfg, -1, random.range(0, 255), 0, 0);
+        foreach (shape.pow[k]) if (random.chance(20)) shape.pow[k] = POW_MAX - random.range(0, 1000);
+      end
+      default: shape = sts_cir(cfg, -1, 0, 0, 20);
+    endcase
+    void'(add_sts_pass(plan, shape, kind == 0 ? random.range(0, 20) : 0));
+    env.run(plan);
+    finish(name, before_passed, before_failed);
+  endtask
+
+  // publication and freeze rules on preamble passes, with a short STS pass to read pre_fp
+  task automatic publication(string name, int unsigned seed, int variant);
+    fp_schedule plan = new();
+    fp_config cfg = new();
+    int before_passed = sb.passed;
+    int before_failed = sb.failed;
+    int last;
+    cfg.code_len = 31;
+    cfg.spread = 4;
+    start(name, seed, cfg);
+    plan.idle(4);
+    add_pre_pass(plan, cfg, 0);
+    last = plan.now() - 1;
+    case (variant)
+      // block start one cycle too early, then the match
+      0: begin
+        plan.mark_blk_start(last + PRE_PENDING - 1);
+        plan.mark_match(last + PRE_PENDING + 5, 3);
+      end
+      // block start on the first publishable cycle
+      1: begin
+        plan.mark_blk_start(last + PRE_PENDING);
+        plan.mark_match(last + PRE_PENDING + 5, -3);
+      end
+      // publication and match in one cycle
+      2: begin
+        plan.mark_blk_start(last + PRE_PENDING + 10);
+        plan.mark_match(last + PRE_PENDING + 10, 1);
+      end
+      // a second pass replaces a pending result, then a block start publishes it
+      3: begin
+        plan.idle(PRE_DONE + 2);
+        add_pre_pass(plan, cfg, 5);
+        last = plan.now() - 1;
+        plan.mark_blk_start(last + PRE_PENDING + 2);
+        plan.mark_match(last + PRE_PENDING + 40, 0);
+      end
+      // pass in progress at the match is not published
+      4: begin
+        plan.mark_blk_start(last + PRE_PENDING);
+        plan.idle(PRE_DONE + 5);
+        add_pre_pass(plan, cfg, 0);
+        plan.mark_match(plan.now() - 40, 7);
+        last = plan.now() - 1;
+        plan.mark_blk_start(last + PRE_PENDING + 1);
+      end
+      // a pass with no first path leaves the pending result
+      5: begin
+        cir_shape quiet = new(cfg.sym_smp());
+        int order[$];
+        quiet.noise(random, 1000.0);
+        order_ascending(cfg.sym_smp(), order);
+        plan.idle(PRE_DONE + 2);
+        void'(plan.pass(random, quiet, order, 1'b0, 0));
+        last = plan.now() - 1;
+        plan.mark_blk_start(last + PRE_PENDING + 3);
+        plan.mark_match(last + PRE_PENDING + 20, 2);
+      end
+      // no block start at all, so the match takes the peak tap
+      default: begin
+        plan.mark_match(last + 80, -7);
+      end
+    endcase
+    plan.idle(PRE_PENDING + 70);
+    void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
+    env.run(plan);
+    finish(name, before_passed, before_failed);
+  endtask
+
+  // abort during a pass or its evaluation, then a new packet
+  task automatic abort_case(string name, int unsigned seed, int at);
+    fp_schedule plan = new();
+    fp_config cfg = new();
+    int before_passed = sb.passed;
+    int before_failed = sb.failed;
+    int first;
+    cfg.code_len = 64;
+    cfg.spread = 1;
+    start(name, seed, cfg);
+    plan.idle(4);
+    add_pre_pass(plan, cfg, 0);
+    plan.mark_blk_start(plan.now() + PRE_PENDING);
+    plan.mark_match(plan.now() + 2, 5);
+    plan.idle(4);
+    first = plan.now();
+    void'(add_sts_pass(plan, sts_cir(cfg, 40, 60, 6, 30), 0));
+    plan.mark_abort(first + at);
+    plan.idle(20);
+    // stray taps after the abort, without a first tap
+    for (int k = 0; k < 8; k++) plan.beat[first + at + 1 + k] = '{1, 0, k == 7, 1, 100 + k, 64'd12345};
+    env.run(plan);
+    finish(name, before_passed, before_failed);
+  endtask
+
+  task automatic reset_case(string name, int unsigned seed);
+    fp_schedule plan = new();
+    fp_config cfg = new();
+    int before_passed = sb.passed;
+    int before_failed = sb.failed;
+    start(name, seed, cfg);
+    cfg.code_len = 31;
+    plan.idle(4);
+    add_pre_pass(plan, cfg, 0);
+    plan.reset_at = plan.now() - 100;
+    env.run(plan);
+    finish(name, before_passed, before_failed);
+  endtask
+
+  initial begin
+    fp_config cfg;
+    int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    sb = new();
+    env = new(bus, sb);
+    random = new(seed);
+    bus.cfg = '0;
+    env.reset_dut(4);
+
+    // directed STS cases at reset configuration
+    cfg = new();
+    packet("fp_on_tap0", seed + 1, cfg, 1);
+    packet("fp_on_tap255", seed + 2, cfg, 2);
+    packet("weak_30_ahead", seed + 3, cfg, 3);
+    packet("weak_30_ahead_b", seed + 4, cfg, 3);
+    for (int k = 0; k < 4; k++) packet($sformatf("noise_only_%0d", k), seed + 5 + k, cfg, 4);
+    packet("full_scale", seed + 10, cfg, 5);
+
+    // publication and freeze
+    for (int k = 0; k < 7; k++) publication($sformatf("publication_%0d", k), seed + 20 + k, k);
+
+    // abort during the STS pass, during its evaluation, then a packet
+    abort_case("abort_in_pass", seed + 30, 100);
+    abort_case("abort_in_eval", seed + 31, 256 + 20);
+    cfg = new();
+    packet("after_abort", seed + 32, cfg, 0);
+    reset_case("reset", seed + 33);
+    cfg = new();
+    packet("after_reset", seed + 34, cfg, 0);
+
+    // a preamble pass four cycles after arm, after a packet of another symbol length
+    cfg = new();
+    cfg.code_len = 64;
+    cfg.spread = 8;
+    packet("pass_soon_after_arm_a", seed + 40, cfg, 0);
+    cfg = new();
+    cfg.code_len = 127;
+    cfg.spread = 2;
+    packet("pass_soon_after_arm_b", seed + 41, cfg, 0, 4);
+    packet("pass_soon_after_arm_c", seed + 42, cfg, 0, 4);
+
+    // random configurations and CIRs
+    for (int k = 0; k < 30; k++) begin
+      cfg = new();
+      random = new(seed + 100 + k);
+      cfg.randomize_fields(random);
+      packet($sformatf("random_%0d", k), seed + 100 + k, cfg, k % 4 == 3 ? 3 : 0);
+    end
+
+    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    if (sb.failed != 0 || sb.passed == 0) $fatal(1, "fp unit test failed");
+    $finish;
+  end
+
+endmodule

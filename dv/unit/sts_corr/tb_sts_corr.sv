@@ -1,0 +1,679 @@
+// driven and sampled through the virtual interface
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+
+interface sts_corr_if (
+  input logic clk
+);
+  import cuwb_pkg::*;
+
+  logic      rst_n;
+  ctrl_t     ctrl;
+  cfg_t      cfg;
+  smp_t      smp;
+  pulse_t    pulse;
+  bank_t     bank;
+  bank_rd_t  bank_rd;
+  acc_cplx_t bank_rd_data;
+  bank_rel_t bank_rel;
+  logic      idle;
+endinterface
+
+package tb_sts_corr_pkg;
+  import cuwb_pkg::*;
+
+  import "DPI-C" function void cuwb_model_cfg_reset();
+  import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
+  import "DPI-C" function void cuwb_model_corr_start();
+  import "DPI-C" function int cuwb_model_corr_cycle(
+    input int valid, input int chip, input int re0, input int im0, input int re1, input int im1,
+    input int pulse_valid, input int pol, input int seg, input int first, input int last, input int odd);
+  import "DPI-C" function int cuwb_model_corr_bank(input int bank, input int tap, input int field);
+  import "DPI-C" function void cuwb_model_corr_release(input int bank);
+  import "DPI-C" function int cuwb_model_corr_ready(input int field);
+
+  localparam int REG_STS_CFG = 'h054;
+  localparam int SEG_CHIPS = 8192;
+  localparam int SEG_PULSES = SEG_CHIPS / PULSE_SPACING;
+
+  class rng;
+    local int unsigned state;
+
+    function new(int unsigned seed);
+      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
+      if (state == 0) state = 1;
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int range(int lo, int hi);
+      return lo + int'(next() % unsigned'(hi - lo + 1));
+    endfunction
+
+    // chance in parts per 10,000
+    function bit chance(int ppm10k);
+      return (next() % 10000) < unsigned'(ppm10k);
+    endfunction
+  endclass
+
+  class scoreboard;
+    int passed;
+    int failed;
+    string test;
+    longint cycle;
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        if (failed <= 40) $display("MISMATCH %s cycle %0d: %s", test, cycle, what);
+      end
+    endfunction
+  endclass
+
+  // packet geometry, stream irregularities and the cycle of an abort or reset
+  class corr_packet;
+    int unsigned seg_count = 1;
+    int unsigned gap;
+    int unsigned win_base;
+    int unsigned start_chip;
+    int unsigned drop_rate;
+    int unsigned insert_rate;
+    int unsigned head_insert_rate;
+    int unsigned full_scale;
+    int abort_at = -1;
+    int reset_at = -1;
+    int cut_at = -1;
+    int extra_rate = 0;
+    int arm_at = -1;
+    bit stray_after_end = 1'b0;
+    int arm_pulse = 0;
+
+    function int unsigned gap_chips();
+      return 8 * gap;
+    endfunction
+  endclass
+
+  class corr_env;
+    virtual sts_corr_if vif;
+    scoreboard sb;
+    rng random;
+
+    // stream plan, one entry per cycle from the first stream cycle
+    bit stream_valid[$];
+    int unsigned stream_chip[$];
+    int stream_re0[$];
+    int stream_im0[$];
+    int stream_re1[$];
+    int stream_im1[$];
+
+    // feed emulation
+    int unsigned total_pulses;
+    int unsigned next_pulse;
+    bit any_delivered;
+    bit seg_first_done[SEG_MAX];
+    bit have_prev_chip;
+    int unsigned prev_chip;
+    bit polarity[$];
+    bit extra_pending;
+
+    // bank reader
+    typedef struct {
+      int bank;
+      int seg;
+      bit last_seg;
+      int re[NTAP];
+      int im[NTAP];
+    } handed_t;
+    handed_t handed[$];
+    int read_order[$];
+    int release_wait;
+    bit pipe_en[3];
+    int pipe_bank[3];
+    int pipe_tap[3];
+    int pipe_re[3];
+    int pipe_im[3];
+
+    bit expect_idle;
+    int last_seg_released;
+    int banks_handed;
+    int taps_nonzero;
+
+    function new(virtual sts_corr_if vif, scoreboard sb, int unsigned seed);
+      this.vif = vif;
+      this.sb = sb;
+      random = new(seed);
+    endfunction
+
+    function void clear_inputs();
+      vif.ctrl = '0;
+      vif.smp = '0;
+      vif.pulse = '0;
+      vif.bank_rd = '0;
+      vif.bank_rel = '0;
+    endfunction
+
+    function cfg_t make_cfg(corr_packet pkt);
+      cfg_t cfg;
+      cfg = '0;
+      cfg.code_len = 7'd127;
+      cfg.spread = 5'd4;
+      cfg.seg_count_m1 = SEG_W'(pkt.seg_count - 1);
+      cfg.seg_len = SEG_LEN_W'(SEG_CHIPS / SEG_UNIT);
+      cfg.gap = GAP_W'(pkt.gap_chips());
+      cfg.win_pre = 8'd32;
+      cfg.run_len = 3'd2;
+      return cfg;
+    endfunction
+
+    function int unsigned due_chip(corr_packet pkt, int unsigned index);
+      int unsigned seg = index / SEG_PULSES;
+      int unsigned n = index % SEG_PULSES;
+      return (pkt.win_base >> 1) + seg * (SEG_CHIPS + pkt.gap_chips()) + 8 * n;
+    endfunction
+
+    function int sample(corr_packet pkt);
+      if (pkt.full_scale != 0 && random.chance(3000)) return random.chance(5000) ? SMP_LIMIT : -SMP_LIMIT;
+      return random.range(-SMP_LIMIT, SMP_LIMIT);
+    endfunction
+
+    // Inserts are made dense near every segment head so that the first
+    // pulse of a segment meets skipped chips.
+    function void plan_stream(corr_packet pkt, int cycles);
+      int unsigned chip = pkt.start_chip;
+      int unsigned last_due = due_chip(pkt, pkt.seg_count * SEG_PULSES - 1);
+      int last_valid = -1;
+      int unsigned held_chip = chip;
+      stream_valid.delete();
+      stream_chip.delete();
+      stream_re0.delete();
+      stream_im0.delete();
+      stream_re1.delete();
+      stream_im1.delete();
+      for (int t = 0; t < cycles; t++) begin
+        bit valid = !random.chance(int'(pkt.drop_rate));
+        if (valid && last_valid >= 0) begin
+          int unsigned offset = chip - (pkt.win_base >> 1);
+          int rate = int'(pkt.insert_rate);
+          if (chip >= (pkt.win_base >> 1) && offset % (SEG_CHIPS + pkt.gap_chips()) < 200) rate += int'(pkt.head_insert_rate);
+          if (chip < last_due + 64 && random.chance(rate)) chip++;
+        end
+        stream_valid.push_back(valid);
+        stream_chip.push_back(valid ? chip : held_chip);
+        stream_re0.push_back(sample(pkt));
+        stream_im0.push_back(sample(pkt));
+        stream_re1.push_back(sample(pkt));
+        stream_im1.push_back(sample(pkt));
+        if (valid) begin
+          last_valid = t;
+          held_chip = chip;
+          chip++;
+        end
+      end
+    endfunction
+
+    task automatic reset_dut(int cycles);
+      vif.rst_n = 1'b0;
+      clear_inputs();
+      repeat (cycles) @(posedge vif.clk);
+      #1;
+      vif.rst_n = 1'b1;
+      handed.delete();
+      read_order.delete();
+      pipe_en = '{default: 0};
+      expect_idle = 1'b1;
+      have_prev_chip = 1'b0;
+    endtask
+
+    function void start_packet(corr_packet pkt);
+      total_pulses = pkt.seg_count * SEG_PULSES;
+      next_pulse = 0;
+      any_delivered = 1'b0;
+      extra_pending = 1'b0;
+      seg_first_done = '{default: 0};
+      polarity.delete();
+      for (int j = 0; j < int'(total_pulses); j++) polarity.push_back(random.next() % 2 == 1);
+      handed.delete();
+      read_order.delete();
+      pipe_en = '{default: 0};
+      last_seg_released = 0;
+      cuwb_model_cfg_reset();
+      cuwb_model_cfg_write(REG_STS_CFG, ((pkt.seg_count - 1) & 3) | ((SEG_CHIPS / SEG_UNIT) << 8) | (32 << 24));
+      cuwb_model_corr_start();
+    endfunction
+
+    // feed delivery rules, evaluated in the cycle before prev_chip moves
+    function pulse_t feed_pulse(corr_packet pkt, bit valid, int unsigned chip);
+      pulse_t pulse = '0;
+
+      // An extra pulse right after a delivered one is discarded when q = 1.
+      // When q = 0 it takes the next slot, so the next pulse is discarded and
+      // its last mark must move onto the extra one.
+      if (extra_pending && valid) begin
+        extra_pending = 1'b0;
+        pulse.valid = 1'b1;
+        pulse.pol = random.next() % 2 == 1;
+        pulse.seg = SEG_W'(next_pulse / SEG_PULSES);
+        pulse.odd = pkt.win_base[0];
+        return pulse;
+      end
+
+      if (next_pulse < total_pulses) begin
+        int unsigned due = due_chip(pkt, next_pulse);
+        int unsigned seg = next_pulse / SEG_PULSES;
+        if (have_prev_chip && prev_chip >= due) begin
+          next_pulse++;
+        end else if (valid && chip >= due) begin
+          if (any_delivered || chip == due) begin
+            pulse.valid = 1'b1;
+            pulse.pol = polarity[next_pulse];
+            pulse.seg = SEG_W'(seg);
+            pulse.first = !seg_first_done[seg];
+            pulse.last = (next_pulse % SEG_PULSES) == SEG_PULSES - 1;
+            pulse.odd = pkt.win_base[0];
+            seg_first_done[seg] = 1'b1;
+            any_delivered = 1'b1;
+            extra_pending = next_pulse + 1 < total_pulses && due_chip(pkt, next_pulse + 1) == due + 8 &&
+                            (random.chance(pkt.extra_rate) ||
+                             pkt.extra_rate > 0 && (next_pulse + 1) % SEG_PULSES == SEG_PULSES - 1);
+          end
+          next_pulse++;
+        end
+      end
+      return pulse;
+    endfunction
+
+    // reads every tap of a handed bank in random order, then releases it
+    function void drive_reader(output bank_rd_t rd, output bank_rel_t rel);
+      rd = '0;
+      rel = '0;
+      for (int k = 2; k > 0; k--) begin
+        pipe_en[k] = pipe_en[k-1];
+        pipe_bank[k] = pipe_bank[k-1];
+        pipe_tap[k] = pipe_tap[k-1];
+        pipe_re[k] = pipe_re[k-1];
+        pipe_im[k] = pipe_im[k-1];
+      end
+      pipe_en[0] = 1'b0;
+      if (handed.size() == 0) begin
+        if (random.chance(500)) begin
+          rd.en = 1'b1;
+          rd.bank = random.next() % 2 == 1;
+          rd.tap = TAP_W'(random.next());
+        end
+        return;
+      end
+      if (read_order.size() == 0 && release_wait < 0) begin
+        for (int k = 0; k < NTAP; k++) read_order.push_back(k);
+        read_order.shuffle();
+        release_wait = random.range(3, 60);
+      end
+      if (read_order.size() > 0) begin
+        if (random.chance(7000)) begin
+          int tap = read_order.pop_front();
+          rd.en = 1'b1;
+          rd.bank = handed[0].bank[0];
+          rd.tap = TAP_W'(tap);
+          pipe_en[0] = 1'b1;
+          pipe_bank[0] = handed[0].bank;
+          pipe_tap[0] = tap;
+          pipe_re[0] = handed[0].re[tap];
+          pipe_im[0] = handed[0].im[tap];
+        end
+      end else if (release_wait > 0) begin
+        release_wait--;
+      end else begin
+        rel.release_bank = 1'b1;
+        rel.bank = handed[0].bank[0];
+        cuwb_model_corr_release(handed[0].bank);
+        if (handed[0].last_seg) last_seg_released = 1;
+        void'(handed.pop_front());
+        release_wait = -1;
+      end
+    endfunction
+
+    function void take_ready();
+      handed_t entry;
+      entry.bank = cuwb_model_corr_ready(0);
+      entry.seg = cuwb_model_corr_ready(1);
+      entry.last_seg = cuwb_model_corr_ready(2) != 0;
+      for (int k = 0; k < NTAP; k++) begin
+        entry.re[k] = cuwb_model_corr_bank(entry.bank, k, 0);
+        entry.im[k] = cuwb_model_corr_bank(entry.bank, k, 1);
+      end
+      handed.push_back(entry);
+      banks_handed++;
+      foreach (entry.re[k]) if (entry.re[k] != 0 || entry.im[k] != 0) taps_nonzero++;
+    endfunction
+
+    // Runs one packet from reset release to the release of its last bank.
+    task automatic run_packet(corr_packet pkt, int watchdog);
+      int arm_cycle = pkt.arm_at >= 0 ? pkt.arm_at : random.chance(3000) ? 0 : random.range(1, 12);
+      int cycles = arm_cycle + int'(pkt.start_chip) + int'(pkt.win_base) +
+                   int'(pkt.seg_count) * (SEG_CHIPS + int'(pkt.gap_chips())) + 4000;
+      bit armed = 1'b0;
+      bit stopped = 1'b0;
+      int done_cycle = -1;
+      plan_stream(pkt, cycles);
+      release_wait = -1;
+
+      for (int t = 0; t < cycles && t < watchdog; t++) begin
+        smp_t smp = '0;
+        pulse_t pulse = '0;
+        ctrl_t ctrl = '0;
+        bank_rd_t rd;
+        bank_rel_t rel;
+        int ready = 0;
+        sb.cycle++;
+
+        // stream
+        smp.valid = stream_valid[t];
+        smp.chip = CHIP_W'(stream_chip[t]);
+        smp.frac = FRAC_W'(random.next());
+        smp.blank = 1'b0;
+        smp.s0.re = SMP_W'(stream_re0[t]);
+        smp.s0.im = SMP_W'(stream_im0[t]);
+        smp.s1.re = SMP_W'(stream_re1[t]);
+        smp.s1.im = SMP_W'(stream_im1[t]);
+
+        // control
+        if (t == arm_cycle) begin
+          ctrl.arm = 1'b1;
+          start_packet(pkt);
+          armed = 1'b1;
+          if (pkt.arm_pulse != 0 && smp.valid) begin
+            pulse.valid = 1'b1;
+            pulse.pol = 1'b1;
+            pulse.odd = !pkt.win_base[0];
+          end
+        end
+        if (t == pkt.abort_at) begin
+          ctrl.abort = 1'b1;
+          stopped = 1'b1;
+        end
+
+        // pulses and model
+        if (armed && !stopped && t > arm_cycle && done_cycle < 0) begin
+          pulse = feed_pulse(pkt, smp.valid, smp.chip);
+          ready = cuwb_model_corr_cycle(smp.valid, int'(smp.chip), stream_re0[t], stream_im0[t],
+                                        stream_re1[t], stream_im1[t], pulse.valid, pulse.pol,
+                                        int'(pulse.seg), pulse.first, pulse.last, pulse.odd);
+        end
+        if (pkt.stray_after_end && done_cycle >= 0 && t >= done_cycle + 5 && t < done_cycle + 40 && smp.valid &&
+            stream_chip[t] % 8 == 0) begin
+          pulse.valid = 1'b1;
+          pulse.last = 1'b1;
+          pulse.pol = 1'b1;
+          pulse.odd = pkt.win_base[0];
+        end
+        if (smp.valid) begin
+          prev_chip = stream_chip[t];
+          have_prev_chip = 1'b1;
+        end
+
+        // bank reads and releases
+        if (!stopped) drive_reader(rd, rel);
+        else begin
+          rd = '0;
+          rel = '0;
+          pipe_en = '{default: 0};
+        end
+
+        vif.smp = smp;
+        vif.pulse = pulse;
+        vif.ctrl = ctrl;
+        vif.bank_rd = rd;
+        vif.bank_rel = rel;
+        if (t == pkt.reset_at) vif.rst_n = 1'b0;
+        #3;
+
+        // outputs of this cycle
+        if (vif.rst_n) begin
+          sb.check(vif.bank.ready == (ready != 0), $sformatf("bank ready %0d, model %0d", vif.bank.ready, ready));
+          if (ready != 0) begin
+            take_ready();
+            sb.check(vif.bank.bank == 1'(handed[$].bank) && vif.bank.seg == SEG_W'(handed[$].seg) &&
+                     vif.bank.last_seg == handed[$].last_seg,
+                     $sformatf("bank %0d seg %0d last %0d, model %0d %0d %0d", vif.bank.bank, vif.bank.seg,
+                               vif.bank.last_seg, handed[$].bank, handed[$].seg, handed[$].last_seg));
+          end
+          if (pipe_en[2]) begin
+            sb.check(int'(vif.bank_rd_data.re) == pipe_re[2] && int'(vif.bank_rd_data.im) == pipe_im[2],
+                     $sformatf("bank %0d tap %0d read (%0d,%0d), model (%0d,%0d)", pipe_bank[2], pipe_tap[2],
+                               vif.bank_rd_data.re, vif.bank_rd_data.im, pipe_re[2], pipe_im[2]));
+          end
+          sb.check(vif.idle == expect_idle, $sformatf("idle %0d, expected %0d", vif.idle, expect_idle));
+        end
+
+        @(posedge vif.clk);
+        #1;
+
+        // idle from the next cycle
+        if (ctrl.arm && !ctrl.abort) expect_idle = 1'b0;
+        if (ctrl.abort) expect_idle = 1'b1;
+        if (rel.release_bank && last_seg_released == 1) begin
+          expect_idle = 1'b1;
+          last_seg_released = 2;
+          done_cycle = t;
+        end
+        if (t == pkt.reset_at) begin
+          repeat (3) begin
+            #3;
+            sb.check(!vif.bank.ready, "bank ready during reset");
+            @(posedge vif.clk);
+            #1;
+          end
+          vif.rst_n = 1'b1;
+          expect_idle = 1'b1;
+          sb.check(vif.idle == 1'b1, "idle in the first cycle after reset");
+          return;
+        end
+        if (done_cycle >= 0 && t >= done_cycle + (pkt.stray_after_end ? 300 : 40)) return;
+        if (t == pkt.cut_at) return;
+        if (stopped && t >= pkt.abort_at + 40) return;
+      end
+      sb.check(1'b0, $sformatf("watchdog: packet did not finish, %0d of %0d pulses consumed", next_pulse, total_pulses));
+    endtask
+  endclass
+
+endpackage
+
+module tb_sts_corr;
+  import cuwb_pkg::*;
+  import tb_sts_corr_pkg::*;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  sts_corr_if bus (.clk(clk));
+
+  cuwb_sts_corr dut (
+    .i_clk         (clk),
+    .i_rst_n       (bus.rst_n),
+    .i_ctrl        (bus.ctrl),
+    .i_cfg         (bus.cfg),
+    .i_smp         (bus.smp),
+    .i_pulse       (bus.pulse),
+    .o_bank        (bus.bank),
+    .i_bank_rd     (bus.bank_rd),
+    .o_bank_rd_data(bus.bank_rd_data),
+    .i_bank_rel    (bus.bank_rel),
+    .o_idle        (bus.idle)
+  );
+
+  scoreboard sb;
+  corr_env env;
+
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    sb.check(1'b0, "watchdog: suite did not finish in 2,000,000 cycles");
+    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    $fatal(1, "sts_corr unit test hung");
+  end
+
+  task automatic run(string name, int unsigned seed, corr_packet pkt, bit keep_state = 1'b0);
+    int before_passed = sb.passed;
+    int before_failed = sb.failed;
+    sb.test = name;
+    env.random = new(seed);
+    bus.cfg = env.make_cfg(pkt);
+    // A packet that follows without reset keeps the chip index running,
+    // because the one before may still be open.
+    if (keep_state) begin
+      pkt.start_chip = env.prev_chip + 1;
+      pkt.win_base += 2 * pkt.start_chip;
+    end else begin
+      env.reset_dut(4);
+    end
+    env.banks_handed = 0;
+    env.taps_nonzero = 0;
+    env.run_packet(pkt, 80000);
+    $display("%-16s seed %0d segs %0d gap %0d base %0d: %0d banks, %0d non-zero taps, %0d checks, %0d failed",
+             name, seed, pkt.seg_count, pkt.gap_chips(), pkt.win_base, env.banks_handed, env.taps_nonzero,
+             sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
+  endtask
+
+  function automatic corr_packet make(int unsigned seed);
+    corr_packet pkt = new();
+    rng random = new(seed);
+    pkt.seg_count = 1 + random.next() % 2;
+    pkt.gap = random.next() % 64;
+    pkt.win_base = random.range(0, 1400);
+    pkt.start_chip = random.range(0, 600);
+    pkt.drop_rate = random.range(0, 60);
+    pkt.insert_rate = random.range(0, 60);
+    pkt.head_insert_rate = random.chance(5000) ? random.range(100, 1500) : 0;
+    pkt.full_scale = random.next() % 2;
+    return pkt;
+  endfunction
+
+  initial begin
+    corr_packet pkt;
+    int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    sb = new();
+    env = new(bus, sb, seed);
+    bus.rst_n = 1'b0;
+    env.clear_inputs();
+    bus.cfg = '0;
+
+    // even window, clean stream
+    pkt = make(seed + 1);
+    pkt.seg_count = 1;
+    pkt.win_base = 600;
+    pkt.drop_rate = 0;
+    pkt.insert_rate = 0;
+    pkt.head_insert_rate = 0;
+    run("even_clean", seed + 1, pkt);
+
+    // odd window, two segments overlapping with no gap
+    pkt = make(seed + 2);
+    pkt.seg_count = 2;
+    pkt.gap = 0;
+    pkt.win_base = 601;
+    pkt.drop_rate = 0;
+    pkt.insert_rate = 0;
+    pkt.head_insert_rate = 0;
+    run("odd_overlap", seed + 2, pkt);
+
+    // inserts and drops inside the first pulse of every segment
+    pkt = make(seed + 3);
+    pkt.seg_count = 3;
+    pkt.gap = 1;
+    pkt.win_base = 777;
+    pkt.head_insert_rate = 1500;
+    pkt.drop_rate = 200;
+    run("head_insert_odd", seed + 3, pkt);
+    pkt = make(seed + 4);
+    pkt.seg_count = 2;
+    pkt.win_base = 500;
+    pkt.head_insert_rate = 1500;
+    pkt.drop_rate = 200;
+    run("head_insert_even", seed + 4, pkt);
+
+    // window base already passed when the stream starts
+    pkt = make(seed + 5);
+    pkt.seg_count = 1;
+    pkt.win_base = 41;
+    pkt.start_chip = 400;
+    run("late_base", seed + 5, pkt);
+
+    // four segments, full scale, ends at the release of bank 1
+    pkt = make(seed + 6);
+    pkt.seg_count = 4;
+    pkt.gap = 0;
+    pkt.full_scale = 1;
+    run("four_segments", seed + 6, pkt);
+
+    // stray pulse in the arm cycle
+    pkt = make(seed + 7);
+    pkt.seg_count = 1;
+    pkt.arm_pulse = 1;
+    run("arm_cycle_pulse", seed + 7, pkt);
+
+    // abort in mid-segment, then a full packet
+    pkt = make(seed + 8);
+    pkt.seg_count = 2;
+    pkt.abort_at = 5000;
+    run("abort", seed + 8, pkt);
+    pkt = make(seed + 9);
+    pkt.seg_count = 1;
+    run("after_abort", seed + 9, pkt);
+
+    // reset in mid-traffic, then a full packet
+    pkt = make(seed + 10);
+    pkt.seg_count = 2;
+    pkt.reset_at = 9000;
+    run("reset", seed + 10, pkt);
+    pkt = make(seed + 11);
+    pkt.arm_at = 0;
+    run("after_reset", seed + 11, pkt, 1'b1);
+
+    // a packet cut with its first bank handed and unreleased, then armed again
+    pkt = make(seed + 12);
+    pkt.seg_count = 2;
+    pkt.win_base = 300;
+    pkt.start_chip = 0;
+    pkt.cut_at = SEG_CHIPS + 600;
+    run("cut", seed + 12, pkt);
+    pkt = make(seed + 13);
+    pkt.seg_count = 1;
+    run("rearm", seed + 13, pkt, 1'b1);
+
+    // extra pulses inside a slot, odd and even
+    pkt = make(seed + 14);
+    pkt.seg_count = 2;
+    pkt.gap = 0;
+    pkt.win_base = 411;
+    pkt.extra_rate = 2000;
+    run("extra_odd", seed + 14, pkt);
+    pkt = make(seed + 15);
+    pkt.seg_count = 2;
+    pkt.win_base = 410;
+    pkt.extra_rate = 2000;
+    run("extra_even", seed + 15, pkt);
+
+    // pulses after the last bank is released are not taken
+    pkt = make(seed + 16);
+    pkt.seg_count = 1;
+    pkt.stray_after_end = 1'b1;
+    run("stray_after_end", seed + 16, pkt);
+
+    // random packets
+    for (int k = 0; k < 4; k++) begin
+      pkt = make(seed + 20 + k);
+      run($sformatf("random_%0d", k), seed + 20 + k, pkt);
+    end
+
+    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    if (sb.failed != 0 || sb.passed == 0) $fatal(1, "sts_corr unit test failed");
+    $finish;
+  end
+
+endmodule
