@@ -1,0 +1,148 @@
+#ifndef CUWB_MODEL_H
+#define CUWB_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// packet model
+
+// Runs one packet from a stimulus folder; t0 is the system time of chip 0 in 1/128 chip. 0 on success.
+int cuwb_model_run(const char* stim_dir, long long t0);
+// The same with an ABORT write whose setup cycle is abort_cycle cycles after the arm cycle A.
+int cuwb_model_run_abort(const char* stim_dir, long long t0, int abort_cycle);
+// Text of the last failure of cuwb_model_run, empty after a success.
+const char* cuwb_model_error(void);
+// Number of range breaches of the last run, values the specification says cannot overflow.
+int cuwb_model_warnings(void);
+// Text of breach index.
+const char* cuwb_model_warning(int index);
+// Register value as the block would read after the packet (results, counters, STATUS, configuration).
+unsigned cuwb_model_reg(int addr);
+// CIR window word: mem 0 preamble (taps 0 to 1023), mem 1 STS (taps 0 to 255), field 0 to 3.
+unsigned cuwb_model_cir(int mem, int field, int tap);
+// Preamble CIR tap as stored, field 0 real, 1 imaginary.
+int cuwb_model_pre_cir(int tap, int field);
+// STS CIR word, field 0 and 1 coherent real and imaginary, 2 and 3 non-coherent bits 31:0 and 48:32.
+int cuwb_model_sts_cir(int tap, int field);
+// 1 when the STS CIR memory was written by this packet, so its words are known.
+int cuwb_model_sts_cir_known(void);
+// 0 when an abort cut the first pass short, which leaves the unwritten preamble taps undefined.
+int cuwb_model_pre_cir_known(void);
+// EVENTS bits raised during the packet.
+int cuwb_model_events(void);
+// Relative timestamp RES_TS minus T0, bits 31:0 and bits 39:32.
+unsigned cuwb_model_ts_rel_lo(void);
+unsigned cuwb_model_ts_rel_hi(void);
+
+// trace of the last run; kinds and fields are listed in CUWB_TRACE_* below
+int cuwb_model_trace_count(int kind);
+long long cuwb_model_trace(int kind, int index, int field);
+
+// configuration for the unit-level calls, reset values until written
+void cuwb_model_cfg_reset(void);
+void cuwb_model_cfg_write(int addr, unsigned data);
+
+// cuwb_acq: one stream cycle into the fold, then one call per finished block
+void cuwb_model_acq_start(void);
+void cuwb_model_acq_sample(int chip, int re0, int im0, int re1, int im1);
+// SFD timeout: search again with no candidate, folds kept.
+void cuwb_model_acq_timeout(void);
+// Despread symbol value for qualification, start sample as on sym_t.
+void cuwb_model_acq_symbol(int start, int re, int im);
+// Correlates block b; evaluate 1 when the unit is searching at the pass start. Returns the detection.
+int cuwb_model_acq_block(int block, int evaluate);
+// Block CIR lag of the last block, field 0 real, 1 imaginary.
+int cuwb_model_acq_lag(int lag, int field);
+// Result of the last block, field as CUWB_ACQ_* below.
+long long cuwb_model_acq_result(int field);
+
+// cuwb_sts_corr: one delayed stream cycle with its pulse; returns 1 in a cycle with bank ready
+void cuwb_model_corr_start(void);
+int cuwb_model_corr_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int pulse_valid, int pol, int seg,
+                          int first, int last, int odd);
+// Bank tap, field 0 real, 1 imaginary; release clears the bank as i_bank_rel does.
+int cuwb_model_corr_bank(int bank, int tap, int field);
+void cuwb_model_corr_release(int bank);
+// Segment and bank of the last ready, field 0 bank, 1 segment, 2 last_seg.
+int cuwb_model_corr_ready(int field);
+
+// cuwb_fp: one pass of taps, then the evaluation
+void cuwb_model_fp_start(int sts);
+void cuwb_model_fp_tap(int addr, unsigned long long pow);
+// Evaluates the pass; win_base and pre_fp are used by the STS pass only, with no aligner terms.
+void cuwb_model_fp_eval(int win_base, int pre_fp);
+// The same with the aligner terms of the timestamp (slip at the match, fraction sum, fraction at the RMARKER).
+void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker);
+// Result of the last evaluation, field as CUWB_FP_* below.
+long long cuwb_model_fp_result(int field);
+
+#ifdef __cplusplus
+}
+#endif
+
+// trace kinds
+#define CUWB_TRACE_FE 0        // index sample k: 0 re, 1 im (derotated and clamped, before the aligner)
+#define CUWB_TRACE_STREAM 1    // index cycle: 0 valid, 1 chip, 2 s0.re, 3 s0.im, 4 s1.re, 5 s1.im, 6 blank, 7 frac
+#define CUWB_TRACE_BLOCK 2     // index pass: 0 block, 1 pass start, 2 peak lag, 3 peak power, 4 off-peak sum,
+                               // 5 det, 6 evaluated, 7 outcome, 8 symbol count, 9 qualified, 10 metric
+#define CUWB_TRACE_SYMBOL 3    // index symbol: 0 number, 1 start, 2 re, 3 im, 4 cycle, 5 match, 6 lhs, 7 rhs
+#define CUWB_TRACE_PASS 4      // index pass: 0 block
+#define CUWB_TRACE_PRE_FP 5    // index preamble evaluation: 0 cycle of the last tap, 1 tap or -1 for none
+#define CUWB_TRACE_PUBLISH 6   // index publication: 0 cycle, 1 tap
+#define CUWB_TRACE_PULSE 7     // index consumed pulse: 0 cycle, 1 segment, 2 pulse, 3 due chip, 4 delivered
+#define CUWB_TRACE_SEGMENT 8   // index segment pass: 0 segment, 1 ready cycle, 2 phase, 3 product re, 4 product im,
+                               // 5 u, 6 v, 7 reliable
+#define CUWB_TRACE_BANK 9      // index 256*pass + tap: 0 re, 1 im (bank as handed to combining)
+#define CUWB_TRACE_SCALAR 10   // index below, field 0
+#define CUWB_TRACE_PLACED 11   // index placed pulse: 0 cycle, 1 slot start chip
+#define CUWB_TRACE_NOTCH 12    // index detector window: 0 end pair, 1 power, 2 lag-1 re, 3 lag-1 im, 4 lag-32 re,
+                               // 5 lag-32 im, 6 detect, 7 frequency
+
+// scalar indices
+#define CUWB_SCALAR_CONFIRM_CYCLE 0
+#define CUWB_SCALAR_CONFIRM_LAG 1
+#define CUWB_SCALAR_GRID 2
+#define CUWB_SCALAR_MATCH_CYCLE 3
+#define CUWB_SCALAR_RMARKER 4
+#define CUWB_SCALAR_PRE_FP 5
+#define CUWB_SCALAR_WIN_BASE 6
+#define CUWB_SCALAR_FRAC_SUM 7
+#define CUWB_SCALAR_FRAC_RMARKER 8
+#define CUWB_SCALAR_DONE_CYCLE 9
+#define CUWB_SCALAR_END_CYCLE 10
+#define CUWB_SCALAR_LATE_PULSES 11
+#define CUWB_SCALAR_SFD_TIMEOUTS 12
+#define CUWB_SCALAR_FALSE_DETS 13
+#define CUWB_SCALAR_NOTCH_PAIR 14
+#define CUWB_SCALAR_NOTCH_FREQ 15
+#define CUWB_SCALAR_COUNT 16
+
+// acq result fields
+#define CUWB_ACQ_PEAK_LAG 0
+#define CUWB_ACQ_PEAK_POW 1
+#define CUWB_ACQ_SUM_OFF 2
+#define CUWB_ACQ_DET 3
+#define CUWB_ACQ_OUTCOME 4
+#define CUWB_ACQ_CONFIRMED 5
+#define CUWB_ACQ_CANDIDATE 6
+#define CUWB_ACQ_GRID 7
+#define CUWB_ACQ_QUALIFIED 8
+#define CUWB_ACQ_SYM_COUNT 9
+#define CUWB_ACQ_METRIC 10
+
+// fp result fields
+#define CUWB_FP_NO_FP 0
+#define CUWB_FP_INCONSISTENT 1
+#define CUWB_FP_TS_REL 2
+#define CUWB_FP_TAP 3
+#define CUWB_FP_FRAC 4
+#define CUWB_FP_POW 5
+#define CUWB_FP_PEAK_POW 6
+#define CUWB_FP_NOISE 7
+#define CUWB_FP_QUALITY 8
+#define CUWB_FP_THR 9
+#define CUWB_FP_PEAK_INDEX 10
+#define CUWB_FP_PRE_TAP 11
+
+#endif
