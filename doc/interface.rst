@@ -311,7 +311,10 @@ clears it stays set.
      - the SFD matched
 
 After any abort every unit is idle within 16 cycles of the abort, and
-``STATUS.BUSY`` clears in the cycle after the last unit is idle.
+``STATUS.BUSY`` clears in the cycle after the last unit is idle. ABORTED is
+raised in that cycle, so it follows RX_TIMEOUT, UNDERRUN and ADC_GAP by a few
+cycles. Firmware that waits for the end of a packet waits for DONE or
+ABORTED.
 
 Requests that meet
 ------------------
