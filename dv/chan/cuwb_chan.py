@@ -71,6 +71,8 @@ DEFAULTS = {
     "rx_margin_chips": 8192,
     "sfd_thr": 0x80,
     "sfd_timeout": 256,
+    "decoy_psr": 0,
+    "decoy_gap_chips": 0,
 }
 
 # written only when a case sets one of their fields
@@ -387,7 +389,19 @@ def generate(case, seed=None):
         shift = (case["peak_lag"] - int(round(strongest)) - 2 * start_chip) % n
         start_chip += shift // 2
 
+    # a preamble without SFD ahead of the packet, for a false detection
+    decoy_chips = np.zeros(0, dtype=np.int64)
+    decoy_amps = np.zeros(0)
+    if case["decoy_psr"] > 0:
+        symbol = case["code_len"] * case["spread"]
+        elements = np.arange(case["code_len"])[code != 0] * case["spread"]
+        decoy_chips = np.concatenate([start_chip + k * symbol + elements for k in range(case["decoy_psr"])])
+        decoy_amps = np.tile(code[code != 0].astype(float), case["decoy_psr"])
+        start_chip += case["decoy_psr"] * symbol + case["decoy_gap_chips"]
+
     chips, amps, rmarker, last_chip = packet_pulses(case, code, sfd, polarity, start_chip)
+    chips = np.concatenate([decoy_chips, chips])
+    amps = np.concatenate([decoy_amps, amps])
     total_chips = last_chip + 1 + case["tail_chips"]
     clean = receive(case, chips, amps, delays, gains, total_chips)
 

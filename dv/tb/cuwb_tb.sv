@@ -70,12 +70,15 @@ module cuwb_tb;
     end
     if (!$value$plusargs("seed=%d", tc.seed)) tc.seed = 1;
     if (!$value$plusargs("name=%s", tc.name)) tc.name = tc.case_file;
+    void'($value$plusargs("cir_dump=%s", tc.cir_dump));
+    void'($value$plusargs("reg_dump=%s", tc.reg_dump));
     if (!tc.load()) begin
       $display("RESULT FAIL %s seed %0d: stimulus not loaded", tc.name, tc.seed);
       $finish;
     end
 
-    max_cycles = longint'(tc.adc_i0.size()) + 40000;
+    max_cycles = longint'(tc.adc_i0.size()) + 40000 + (2 * longint'(tc.adc_i0.size()) + 40000) * tc.steps.size() +
+                 (tc.reg_check != 0 ? 50000 : 0);
     void'($value$plusargs("max_cycles=%d", max_cycles));
     env = new(tc, sys, apb, adc, axis);
     env.run();

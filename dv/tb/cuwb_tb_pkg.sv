@@ -12,7 +12,14 @@ package cuwb_tb_pkg;
   localparam logic [11:0] REG_IRQ_EN = 12'h014;
   localparam logic [11:0] REG_SYSTIME_LO = 12'h018;
   localparam logic [11:0] REG_SYSTIME_HI = 12'h01C;
+  localparam logic [11:0] REG_PRE_CFG = 12'h040;
+  localparam logic [11:0] REG_SFD_CFG = 12'h050;
+  localparam logic [11:0] REG_STS_CFG = 12'h054;
+  localparam logic [11:0] REG_STS_GAP = 12'h058;
+  localparam logic [11:0] REG_FP_CFG = 12'h064;
   localparam logic [11:0] REG_RX_TIMEOUT = 12'h06C;
+  localparam logic [11:0] REG_PRE_CODE0 = 12'h080;
+  localparam logic [11:0] REG_SFD_PAT0 = 12'h0A0;
   localparam logic [11:0] REG_CNT_FALSE_DET = 12'h020;
   localparam logic [11:0] REG_CNT_SFD_TO = 12'h024;
   localparam logic [11:0] REG_RES_FLAGS = 12'h100;
@@ -35,11 +42,19 @@ package cuwb_tb_pkg;
   localparam int STATUS_FLUSH_REQ = 5;
   localparam int STATUS_RESULT_VALID = 6;
 
+  localparam int PHASE_ACQ = 1;
+  localparam int PHASE_SFD = 2;
+  localparam int PHASE_STS = 3;
+  localparam int PHASE_RESULT = 4;
+
   localparam int unsigned EV_DONE = 32'h001;
   localparam int unsigned EV_RX_TIMEOUT = 32'h002;
   localparam int unsigned EV_SFD_TIMEOUT = 32'h004;
   localparam int unsigned EV_UNDERRUN = 32'h008;
+  localparam int unsigned EV_LENGTH = 32'h010;
   localparam int unsigned EV_START_ERR = 32'h020;
+  localparam int unsigned EV_CFG_ERR = 32'h040;
+  localparam int unsigned EV_ADC_GAP = 32'h080;
   localparam int unsigned EV_ABORTED = 32'h100;
   localparam int unsigned EV_PRE_CONFIRM = 32'h200;
   localparam int unsigned EV_SFD_MATCH = 32'h400;
@@ -58,6 +73,101 @@ package cuwb_tb_pkg;
   localparam real TAP_NS = 1.0016;
   localparam real FP_TOL_NS = 0.3;
   localparam int RESULT_LATENCY_MAX = 1024;
+
+  // every unit idle within 16 cycles of the abort pulse, BUSY clear one cycle later
+  localparam int ABORT_BUSY_MAX = 18;
+
+  // register map of the specification, as the periphery checks use it
+  typedef enum int {
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_W1C,
+    ACCESS_WO,
+    ACCESS_CLEAR
+  } reg_access_e;
+
+  typedef struct {
+    logic [11:0] addr;
+    string name;
+    reg_access_e access;
+    bit reset_known;
+    int unsigned reset;
+    int unsigned mask;
+  } reg_spec_t;
+
+  function automatic reg_spec_t reg_spec(logic [11:0] addr, string name, reg_access_e access, bit reset_known,
+                                         int unsigned reset, int unsigned mask);
+    reg_spec_t r;
+    r.addr = addr;
+    r.name = name;
+    r.access = access;
+    r.reset_known = reset_known;
+    r.reset = reset;
+    r.mask = mask;
+    return r;
+  endfunction
+
+  // PRE_CODE and SFD_PAT have no reset value in the map
+  function automatic void spec_registers(ref reg_spec_t regs[$]);
+    regs.delete();
+    regs.push_back(reg_spec(12'h000, "ID", ACCESS_RO, 1, ID_VALUE, 0));
+    regs.push_back(reg_spec(12'h004, "VERSION", ACCESS_RO, 1, VERSION_VALUE, 0));
+    regs.push_back(reg_spec(12'h008, "CTRL", ACCESS_WO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h00C, "STATUS", ACCESS_RO, 1, 32'h20, 0));
+    regs.push_back(reg_spec(12'h010, "EVENTS", ACCESS_W1C, 1, 0, 32'h7FF));
+    regs.push_back(reg_spec(12'h014, "IRQ_EN", ACCESS_RW, 1, 0, 32'h7FF));
+    regs.push_back(reg_spec(12'h01C, "SYSTIME_HI", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h020, "CNT_FALSE_DET", ACCESS_CLEAR, 1, 0, 0));
+    regs.push_back(reg_spec(12'h024, "CNT_SFD_TO", ACCESS_CLEAR, 1, 0, 0));
+    regs.push_back(reg_spec(12'h040, "PRE_CFG", ACCESS_RW, 1, 32'h0000_047F, 32'h0000_1F7F));
+    regs.push_back(reg_spec(12'h044, "ACQ_CFG", ACCESS_RW, 1, 32'h0000_0280, 32'h0000_7FFF));
+    regs.push_back(reg_spec(12'h048, "NCO_START", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
+    regs.push_back(reg_spec(12'h04C, "BIN_STEP", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
+    regs.push_back(reg_spec(12'h050, "SFD_CFG", ACCESS_RW, 1, 32'h0100_8008, 32'h0FFF_FF7F));
+    regs.push_back(reg_spec(12'h054, "STS_CFG", ACCESS_RW, 1, 32'h2000_1000, 32'hFF01_FF03));
+    regs.push_back(reg_spec(12'h058, "STS_GAP", ACCESS_RW, 1, 0, 32'h000F_FFFF));
+    regs.push_back(reg_spec(12'h05C, "STS_OFFSET", ACCESS_RW, 1, 0, 32'h000F_FFFF));
+    regs.push_back(reg_spec(12'h060, "FE_CFG", ACCESS_RW, 1, 32'h2000_040A, 32'hFFFF_FF0F));
+    regs.push_back(reg_spec(12'h064, "FP_CFG", ACCESS_RW, 1, 32'h0220_0460, 32'h073F_FFFF));
+    regs.push_back(reg_spec(12'h068, "FP_CONS", ACCESS_RW, 1, 32'h0080_4008, 32'h00FF_FFFF));
+    regs.push_back(reg_spec(12'h06C, "RX_TIMEOUT", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
+    for (int w = 0; w < 8; w++)
+      regs.push_back(reg_spec(12'(12'h080 + 4 * w), $sformatf("PRE_CODE%0d", w), ACCESS_RW, 0, 0, 32'hFFFF_FFFF));
+    for (int w = 0; w < 4; w++)
+      regs.push_back(reg_spec(12'(12'h0A0 + 4 * w), $sformatf("SFD_PAT%0d", w), ACCESS_RW, 0, 0, 32'hFFFF_FFFF));
+    regs.push_back(reg_spec(12'h100, "RES_FLAGS", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h104, "RES_TS_LO", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h108, "RES_TS_HI", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h10C, "RES_FP", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h110, "RES_POW", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h114, "RES_NOISE", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h118, "RES_FREQ", ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h11C, "RES_GAIN", ACCESS_RO, 1, 0, 0));
+    for (int s = 0; s < 4; s++)
+      regs.push_back(reg_spec(12'(12'h120 + 4 * s), $sformatf("RES_PHASE%0d", s), ACCESS_RO, 1, 0, 0));
+    for (int s = 0; s < 4; s++)
+      regs.push_back(reg_spec(12'(12'h130 + 4 * s), $sformatf("RES_BLANK%0d", s), ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h200, "CIR_SEL", ACCESS_RW, 1, 0, 32'h0000_003D));
+  endfunction
+
+  function automatic bit mapped(logic [11:0] addr);
+    reg_spec_t regs[$];
+    if (addr == REG_SYSTIME_LO || (addr >= REG_CIR_WIN && addr <= 12'hBFC)) return 1;
+    spec_registers(regs);
+    foreach (regs[i]) if (regs[i].addr == addr) return 1;
+    return 0;
+  endfunction
+
+  function automatic void split(string text, string separator, ref string parts[$]);
+    int from = 0;
+    parts.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.substr(i, i) == separator) begin
+        if (i > from) parts.push_back(text.substr(from, i - 1));
+        from = i + 1;
+      end
+    end
+  endfunction
 
   class tb_random;
     local int unsigned state;
@@ -99,6 +209,12 @@ package cuwb_tb_pkg;
     int error_beats = 0;
     int error_rx_timeout = 0;
     int write_during_packet = 0;
+    int reg_check = 0;
+    int expect_no_fp = 0;
+    int expect_inconsistent = 0;
+    string steps[$];
+    string cir_dump = "";
+    string reg_dump = "";
 
     int unsigned reg_addr[$];
     int unsigned reg_data[$];
@@ -138,6 +254,10 @@ package cuwb_tb_pkg;
         if (key == "error_beats") error_beats = value.atoi();
         if (key == "error_rx_timeout") error_rx_timeout = value.atoi();
         if (key == "write_during_packet") write_during_packet = value.atoi();
+        if (key == "reg_check") reg_check = value.atoi();
+        if (key == "expect_no_fp") expect_no_fp = value.atoi();
+        if (key == "expect_inconsistent") expect_inconsistent = value.atoi();
+        if (key == "steps") split(value, ",", steps);
       end
       $fclose(fd);
 
@@ -202,6 +322,12 @@ package cuwb_tb_pkg;
       return 1;
     endfunction
 
+    function int unsigned programmed(logic [11:0] addr, int unsigned fallback);
+      int unsigned data = fallback;
+      foreach (reg_addr[i]) if (reg_addr[i][11:0] == addr) data = reg_data[i];
+      return data;
+    endfunction
+
     function real truth_real(string key);
       if (!truth.exists(key)) return 0.0;
       return truth[key].atoreal();
@@ -218,6 +344,7 @@ package cuwb_tb_pkg;
     virtual cuwb_sys_if sys;
     int checks;
     int errors;
+    string step = "";
 
     function new(tb_case tc, virtual cuwb_sys_if sys);
       this.tc = tc;
@@ -226,6 +353,7 @@ package cuwb_tb_pkg;
 
     function void fail(string what, string expected, string got);
       errors++;
+      if (step != "") what = {"[", step, "] ", what};
       $display("MISMATCH case %s seed %0d cycle %0d %s: expected %s, got %s", tc.name, tc.seed, sys.cycle, what,
                expected, got);
     endfunction
@@ -259,6 +387,8 @@ package cuwb_tb_pkg;
     virtual cuwb_sys_if sys;
     tb_scoreboard sb;
     int wait_limit = 64;
+    longint last_setup;
+    int last_waited;
 
     function new(virtual cuwb_apb_if vif, virtual cuwb_sys_if sys, tb_scoreboard sb);
       this.vif = vif;
@@ -279,16 +409,18 @@ package cuwb_tb_pkg;
     // Called right after a clock edge. The setup phase is driven in the
     // current cycle, so a transfer issued at the edge that ends reset starts
     // in the first cycle after reset.
-    task transfer(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata, output bit err);
+    task transfer(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata, output bit err,
+                  input logic [3:0] strobe = 4'hF);
       int waited;
 
+      last_setup = sys.cycle + 1;
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite <= write;
       vif.paddr <= addr;
       vif.pwdata <= write ? wdata : 32'h0;
-      vif.pstrb <= write ? 4'hF : 4'h0;
-      vif.pprot <= 3'b000;
+      vif.pstrb <= write ? strobe : 4'h0;
+      vif.pprot <= 3'(sys.cycle);
       @(posedge vif.clk);
       vif.penable <= 1'b1;
 
@@ -300,15 +432,28 @@ package cuwb_tb_pkg;
       sb.check_bit($sformatf("pready within %0d cycles at 0x%03h", wait_limit, addr), 1'b1, vif.pready);
       rdata = vif.prdata;
       err = vif.pslverr;
+      last_waited = waited;
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
     endtask
 
-    task write(logic [11:0] addr, logic [31:0] data, bit expect_err = 0);
+    task write(logic [11:0] addr, logic [31:0] data, bit expect_err = 0, logic [3:0] strobe = 4'hF);
       logic [31:0] unused;
       bit err;
-      transfer(1'b1, addr, data, unused, err);
+      transfer(1'b1, addr, data, unused, err, strobe);
       sb.check_bit($sformatf("pslverr on write 0x%03h", addr), expect_err, err);
+    endtask
+
+    // Waits for the edge before the setup cycle, so that the transfer is
+    // decided in exactly that cycle.
+    task write_at(longint setup, logic [11:0] addr, logic [31:0] data);
+      if (sys.cycle + 1 > setup) begin
+        sb.fail($sformatf("write to 0x%03h scheduled", addr), $sformatf("setup cycle %0d", setup),
+                $sformatf("bus busy until %0d", sys.cycle + 1));
+        return;
+      end
+      while (sys.cycle + 1 < setup) @(posedge vif.clk);
+      write(addr, data);
     endtask
 
     task read(logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
@@ -325,7 +470,9 @@ package cuwb_tb_pkg;
     tb_case tc;
     tb_random rng;
     bit playing;
+    bit arm_expected;
     int chip;
+    int gap_at_chip = -1;
     longint chip0_cycle = -1;
 
     function new(virtual cuwb_adc_if vif, virtual cuwb_apb_if apb, virtual cuwb_sys_if sys, tb_case tc);
@@ -387,13 +534,17 @@ package cuwb_tb_pkg;
       wait (sys.rst_n === 1'b1);
       forever begin
         @(posedge vif.clk);
-        if (!playing && sys.rst_n && start_written()) begin
+        if (!playing && arm_expected && sys.rst_n && start_written()) begin
           playing = 1;
+          arm_expected = 0;
           chip = 0;
           chip0_cycle = sys.cycle + 1;
           $display("INFO case %s START accepted in cycle %0d, chip 0 in cycle %0d", tc.name, sys.cycle, chip0_cycle);
         end
-        if (playing) drive_chip();
+        if (playing && chip == gap_at_chip) begin
+          gap_at_chip = -1;
+          vif.valid <= 1'b0;
+        end else if (playing) drive_chip();
         else drive_idle();
       end
     endtask
@@ -411,6 +562,7 @@ package cuwb_tb_pkg;
     bit enabled;
     bit restart_pending;
     int beat_limit = -1;
+    int tlast_beat = -1;
 
     function new(virtual cuwb_axis_if vif, tb_case tc);
       this.vif = vif;
@@ -418,7 +570,22 @@ package cuwb_tb_pkg;
       rng = new(tc.seed ^ 32'h5757_0001);
     endfunction
 
-    // TVALID stays high until the beat is taken, so only the start of a beat is random.
+    // The key unit may put TLAST early or late. Words past the packet's own
+    // are filler that the feed must discard.
+    function int last_beat();
+      return tlast_beat >= 0 ? tlast_beat : tc.sts_data.size() - 1;
+    endfunction
+
+    function logic [31:0] beat_data(int index);
+      return index < tc.sts_data.size() ? tc.sts_data[index] : 32'hC0DE_0000 | 32'(index);
+    endfunction
+
+    function bit beat_last(int index);
+      return index == last_beat();
+    endfunction
+
+    // TVALID stays high until the beat is taken, so only the start of a beat
+    // is random. After TLAST the key unit goes on with the next packet.
     task run();
       vif.tvalid <= 1'b0;
       vif.tdata <= '0;
@@ -432,13 +599,13 @@ package cuwb_tb_pkg;
           vif.tlast <= 1'b0;
           continue;
         end
-        if (vif.tvalid && vif.tready) beat++;
+        if (vif.tvalid && vif.tready) beat = vif.tlast ? 0 : beat + 1;
         if (vif.tvalid && !vif.tready) continue;
-        if (enabled && beat < tc.sts_data.size() && (beat_limit < 0 || beat < beat_limit) &&
+        if (enabled && beat <= last_beat() && (beat_limit < 0 || beat < beat_limit) &&
             !rng.chance(tc.sts_stall_pct)) begin
           vif.tvalid <= 1'b1;
-          vif.tdata <= tc.sts_data[beat];
-          vif.tlast <= tc.sts_last[beat];
+          vif.tdata <= beat_data(beat);
+          vif.tlast <= beat_last(beat);
         end else begin
           vif.tvalid <= 1'b0;
           vif.tdata <= 32'(rng.next());
@@ -459,29 +626,38 @@ package cuwb_tb_pkg;
     virtual cuwb_sys_if sys;
     tb_case tc;
     tb_scoreboard sb;
+    sts_driver source;
     int accepted;
+    int index;
     bit allow_ready;
+    bit tlast_taken;
 
-    function new(virtual cuwb_axis_if vif, virtual cuwb_sys_if sys, tb_case tc, tb_scoreboard sb);
+    function new(virtual cuwb_axis_if vif, virtual cuwb_sys_if sys, tb_case tc, tb_scoreboard sb,
+                 sts_driver source);
       this.vif = vif;
       this.sys = sys;
       this.tc = tc;
       this.sb = sb;
+      this.source = source;
     endfunction
 
+    // The feed is closed from the cycle after TLAST until the next START.
     task run();
       forever begin
         @(posedge vif.clk);
         if (!sys.rst_n && vif.tready !== 1'b0) sb.check_bit("o_sts_tready low in reset", 1'b0, vif.tready);
         if (sys.rst_n && !allow_ready && vif.tready === 1'b1)
-          sb.check_bit("o_sts_tready low before START", 1'b0, vif.tready);
+          sb.check_bit("o_sts_tready low outside a packet or drain", 1'b0, vif.tready);
         if (sys.rst_n && vif.tvalid && vif.tready) begin
-          if (accepted < tc.sts_data.size()) begin
-            if (vif.tdata !== tc.sts_data[accepted] || vif.tlast !== tc.sts_last[accepted])
-              sb.check($sformatf("polarity beat %0d", accepted), {tc.sts_last[accepted], tc.sts_data[accepted]},
-                       {vif.tlast, vif.tdata});
-          end
+          if (vif.tdata !== source.beat_data(index) || vif.tlast !== source.beat_last(index))
+            sb.check($sformatf("polarity beat %0d", index), {source.beat_last(index), source.beat_data(index)},
+                     {vif.tlast, vif.tdata});
           accepted++;
+          index = vif.tlast ? 0 : index + 1;
+          if (vif.tlast) begin
+            allow_ready = 0;
+            tlast_taken = 1;
+          end
         end
       end
     endtask
@@ -526,6 +702,7 @@ package cuwb_tb_pkg;
     tb_case tc;
     virtual cuwb_sys_if sys;
     virtual cuwb_apb_if apb_vif;
+    virtual cuwb_axis_if axis_vif;
     tb_scoreboard sb;
     apb_driver apb;
     adc_driver adc;
@@ -534,29 +711,49 @@ package cuwb_tb_pkg;
     irq_monitor irq_mon;
     cuwb_ref model;
 
+    // packet timeline from the model, in cycles after cycle A
+    longint confirm_at = -1;
+    longint match_at = -1;
+    longint done_at = -1;
+    longint segment_first[4];
+    longint segment_last[4];
+    bit flush_with_start;
+
     function new(tb_case tc, virtual cuwb_sys_if sys, virtual cuwb_apb_if apb_vif, virtual cuwb_adc_if adc_vif,
                  virtual cuwb_axis_if axis_vif);
       this.tc = tc;
       this.sys = sys;
       this.apb_vif = apb_vif;
+      this.axis_vif = axis_vif;
       sb = new(tc, sys);
       apb = new(apb_vif, sys, sb);
       adc = new(adc_vif, apb_vif, sys, tc);
       sts = new(axis_vif, tc);
-      sts_mon = new(axis_vif, sys, tc, sb);
+      sts_mon = new(axis_vif, sys, tc, sb, sts);
       irq_mon = new(apb_vif, adc_vif, sys, sb);
       model = new(tc, sb);
     endfunction
 
+    function longint arm_cycle();
+      return adc.chip0_cycle - 1;
+    endfunction
+
+    function longint t0();
+      return 128 * adc.chip0_cycle;
+    endfunction
+
     // Monitors are cleared at the end, because the edge that starts the reset
-    // still shows the outputs of the packet that was running.
-    task reset(int cycles);
+    // still shows the outputs of the packet that was running. With
+    // keep_stream the key unit is not reset and goes on offering its words.
+    task reset(int cycles, bit keep_stream = 0);
       adc.stop();
-      sts.restart();
+      adc.arm_expected = 0;
+      if (!keep_stream) sts.restart();
       apb.idle();
       sys.rst_n <= 1'b0;
       repeat (cycles) @(posedge sys.clk);
       sts_mon.accepted = 0;
+      if (!keep_stream) sts_mon.index = 0;
       sts_mon.allow_ready = 0;
       irq_mon.packet_running = 0;
       irq_mon.irq_cycle = -1;
@@ -597,22 +794,43 @@ package cuwb_tb_pkg;
       sb.check("STATUS after flush", 0, data);
     endtask
 
+    // the key unit starts again from the first word of a packet
+    task key_unit_reset();
+      sts.restart();
+      repeat (2) @(posedge sys.clk);
+      sts_mon.accepted = 0;
+      sts_mon.index = 0;
+    endtask
+
     task program_and_start(bit first = 0);
       logic [31:0] data;
 
       foreach (tc.reg_addr[i]) apb.write(tc.reg_addr[i][11:0], tc.reg_data[i]);
       if (first && tc.first_packet == "rx_timeout") apb.write(REG_RX_TIMEOUT, tc.error_rx_timeout);
       if (first && tc.first_packet == "underrun") sts.beat_limit = tc.error_beats;
-      sts.enabled = 1;
-      sts_mon.allow_ready = 1;
-      irq_mon.packet_running = 1;
-      apb.write(REG_CTRL, CTRL_START);
 
-      // busy, and the window refused
+      // A drain goes on until the FLUSH that comes with this START takes
+      // effect in cycle A+1, so the key unit starts only after the write.
+      sts.enabled = !flush_with_start;
+      sts_mon.allow_ready = 1;
+      sts_mon.tlast_taken = 0;
+      sts_mon.accepted = 0;
+      irq_mon.packet_running = 1;
+      irq_mon.irq_cycle = -1;
+      irq_mon.hold_seen = 0;
+      adc.arm_expected = 1;
+      apb.write(REG_CTRL, flush_with_start ? CTRL_FLUSH | CTRL_START : CTRL_START);
+      sts.enabled = 1;
+      flush_with_start = 0;
+
+      // busy, the old result cleared, and the window refused
       apb.read(REG_STATUS, data);
       sb.check("STATUS BUSY and PHASE after START", 32'h3, data & 32'hF);
+      apb.read(REG_RES_FLAGS, data);
+      sb.check("RES_FLAGS after START", 0, data);
       apb.read(REG_CIR_WIN, data, 1);
       sb.check("CIR window data while busy", 0, data);
+      sb.check("CIR window read while busy completes without wait state", 1, apb.last_waited);
 
       // only the programmed set changes, so the packet must not see these
       if (tc.write_during_packet != 0)
@@ -662,10 +880,8 @@ package cuwb_tb_pkg;
       end
 
       // key unit reset, then flush
-      sts.restart();
       sts.beat_limit = -1;
-      repeat (2) @(posedge sys.clk);
-      sts_mon.accepted = 0;
+      key_unit_reset();
       irq_mon.packet_running = 0;
       adc.stop();
       apb.write(REG_CTRL, CTRL_FLUSH);
@@ -676,8 +892,6 @@ package cuwb_tb_pkg;
 
       apb.write(REG_CNT_FALSE_DET, 0);
       apb.write(REG_CNT_SFD_TO, 0);
-      irq_mon.irq_cycle = -1;
-      irq_mon.hold_seen = 0;
       program_and_start();
     endtask
 
@@ -687,6 +901,8 @@ package cuwb_tb_pkg;
       longint irq_cycle;
       logic [31:0] status;
 
+      // a clear that has just completed shows on o_irq one cycle later
+      @(posedge sys.clk);
       while (apb_vif.irq !== 1'b1) @(posedge sys.clk);
       irq_cycle = sys.cycle;
       do apb.read(REG_STATUS, status); while (status[STATUS_BUSY] && sys.cycle < irq_cycle + 64);
@@ -736,17 +952,19 @@ package cuwb_tb_pkg;
       sb.check("CNT_SFD_TO", model.reg_value(REG_CNT_SFD_TO), data);
     endtask
 
-    task compare_cir(bit mem, int field, int taps);
+    task compare_cir(bit mem, int field, int taps, ref int unsigned words[]);
       string memory = mem ? "STS" : "preamble";
       logic [31:0] data;
       int mismatches;
       int nonzero;
 
+      words = new[taps];
       for (int page = 0; page * CIR_PAGE_TAPS < taps; page++) begin
         apb.write(REG_CIR_SEL, 32'(mem) | (32'(page) << 2) | (32'(field) << 4));
         for (int k = 0; k < CIR_PAGE_TAPS && page * CIR_PAGE_TAPS + k < taps; k++) begin
           int tap = page * CIR_PAGE_TAPS + k;
           apb.read(12'(REG_CIR_WIN + 4 * k), data);
+          words[tap] = data;
           if (data != 0) nonzero++;
           sb.checks++;
           if (data !== model.cir_word(mem, field, tap)) begin
@@ -764,6 +982,21 @@ package cuwb_tb_pkg;
       $display("INFO case %s %s CIR field %0d: %0d of %0d words non-zero", tc.name, memory, field, nonzero, taps);
     endtask
 
+    // the STS taps as read from the design, for the CIR bound of the accuracy runs
+    function void dump_sts_cir(int unsigned words[4][]);
+      int fd;
+      if (tc.cir_dump == "") return;
+      fd = $fopen(tc.cir_dump, "w");
+      if (fd == 0) begin
+        sb.fail("CIR dump", $sformatf("%s opened", tc.cir_dump), "open failed");
+        return;
+      end
+      for (int tap = 0; tap < CIR_STS_TAPS; tap++)
+        $fdisplay(fd, "sts %0d %0d %0d %0d %0d", tap, int'(words[0][tap]), int'(words[1][tap]), words[2][tap],
+                  words[3][tap]);
+      $fclose(fd);
+    endfunction
+
     function void compare_truth(logic [63:0] res_ts, logic [31:0] res_flags);
       longint t0 = 128 * adc.chip0_cycle;
       longint rel = longint'(res_ts[39:0]) - (t0 & 40'hFF_FFFF_FFFF);
@@ -774,9 +1007,9 @@ package cuwb_tb_pkg;
       if (rel >= (longint'(1) << 39)) rel -= longint'(1) << 40;
       if (rel < -(longint'(1) << 39)) rel += longint'(1) << 40;
       sb.check_bit("RES_FLAGS VALID", 1'b1, res_flags[RES_VALID]);
-      sb.check_bit("RES_FLAGS NO_FP", 1'b0, res_flags[RES_NO_FP]);
-      sb.check_bit("RES_FLAGS INCONSISTENT", 1'b0, res_flags[RES_INCONSISTENT]);
-      if (tc.fp_check != 0)
+      sb.check_bit("RES_FLAGS NO_FP", tc.expect_no_fp != 0, res_flags[RES_NO_FP]);
+      sb.check_bit("RES_FLAGS INCONSISTENT", tc.expect_inconsistent != 0, res_flags[RES_INCONSISTENT]);
+      if (tc.fp_check != 0 && tc.expect_no_fp == 0)
         sb.check_near("first path at the RMARKER in 1/64 sample", 64.0 * fp_sample, real'(rel), tolerance);
       $display("INFO case %s seed %0d first path %.3f samples, measured %.3f, error %.3f ns", tc.name, tc.seed,
                fp_sample, real'(rel) / 64.0, (real'(rel) / 64.0 - fp_sample) * TAP_NS);
@@ -789,10 +1022,684 @@ package cuwb_tb_pkg;
       $display("INFO case %s result latency %0d cycles", tc.name, irq_mon.irq_cycle - last_chip_cycle);
     endfunction
 
+    // Phase boundaries of the packet, from the model with the testbench's
+    // own stimulus. A timeline that is not known fails every step using it.
+    function void timeline();
+      int count;
+
+      model.evaluate(0);
+      if (!model.ok) return;
+      confirm_at = model.scalar(SCALAR_CONFIRM_CYCLE);
+      match_at = model.scalar(SCALAR_MATCH_CYCLE);
+      done_at = model.scalar(SCALAR_DONE_CYCLE);
+      foreach (segment_first[s]) begin
+        segment_first[s] = -1;
+        segment_last[s] = -1;
+      end
+      count = model.pulse_count();
+      for (int i = 0; i < count; i++) begin
+        longint cycle = model.pulse(i, 0);
+        int s = int'(model.pulse(i, 1));
+        if (s < 0 || s > 3) continue;
+        if (segment_first[s] < 0) segment_first[s] = cycle;
+        segment_last[s] = cycle;
+      end
+      $display("INFO case %s timeline confirm %0d match %0d segment 0 %0d to %0d done %0d", tc.name, confirm_at,
+               match_at, segment_first[0], segment_last[0], done_at);
+    endfunction
+
+    // A point is a phase name or a model event with an optional offset
+    // (seg1, done-1), or a plain cycle count after cycle A.
+    function longint point_cycle(string point, output int phase);
+      string name = point;
+      longint offset = 0;
+      longint base = -1;
+
+      phase = -1;
+      for (int i = 1; i < point.len(); i++)
+        if (point.substr(i, i) == "+" || point.substr(i, i) == "-") begin
+          name = point.substr(0, i - 1);
+          offset = point.substr(i + 1, point.len() - 1).atoi();
+          if (point.substr(i, i) == "-") offset = -offset;
+          break;
+        end
+      case (name)
+        "acq": begin
+          base = confirm_at / 2;
+          phase = PHASE_ACQ;
+        end
+        "sfd": begin
+          base = (confirm_at + match_at) / 2;
+          phase = PHASE_SFD;
+        end
+        "seg0", "seg1", "seg2", "seg3": begin
+          int s = name.substr(3, 3).atoi();
+          if (segment_first[s] >= 0) base = (segment_first[s] + segment_last[s]) / 2;
+          phase = PHASE_STS;
+        end
+        "result": begin
+          base = done_at - 8;
+          phase = PHASE_RESULT;
+        end
+        "confirm": base = confirm_at;
+        "match": base = match_at;
+        "done": base = done_at;
+        default: base = name.atoi();
+      endcase
+      if (offset != 0) phase = -1;
+      if (base < 0 || confirm_at < 0 || done_at < 0) begin
+        sb.fail($sformatf("point %s", point), "a known cycle", "no timeline");
+        return -1;
+      end
+      return base + offset;
+    endfunction
+
+    // check the phase a few cycles ahead of the action, then wait for it
+    task reach(longint cycle, int phase);
+      logic [31:0] status;
+      if (phase > 0) begin
+        while (sys.cycle + 1 < arm_cycle() + cycle - 3) @(posedge sys.clk);
+        apb.read(REG_STATUS, status);
+        sb.check("STATUS PHASE ahead of the action", phase, status[3:1]);
+      end
+    endtask
+
+    // BUSY must clear at the latest 17 cycles after the abort pulse, which
+    // follows the setup cycle of the request by one.
+    task wait_abort_end(longint request);
+      logic [31:0] status;
+      do begin
+        apb.read(REG_STATUS, status);
+        if (status[STATUS_BUSY] && apb.last_setup >= request + ABORT_BUSY_MAX)
+          sb.fail("STATUS BUSY after the abort", $sformatf("clear from cycle %0d", request + ABORT_BUSY_MAX),
+                  $sformatf("set in cycle %0d", apb.last_setup));
+      end while (status[STATUS_BUSY] && apb.last_setup < request + 64);
+    endtask
+
+    // stale words of the old packet are discarded up to its TLAST
+    task wait_drain_end();
+      logic [31:0] status;
+      longint limit = sys.cycle + 64 * longint'(tc.sts_data.size()) + 1000;
+      do apb.read(REG_STATUS, status); while (status[STATUS_DRAIN] && sys.cycle < limit);
+      sb.check("STATUS DRAIN after the stale words", 0, status[STATUS_DRAIN]);
+      sb.check_bit("TLAST of the stale words taken", 1'b1, sts_mon.tlast_taken);
+    endtask
+
+    // the model counts from zero in every packet
+    task end_of_step();
+      apb.write(REG_EVENTS, EV_ALL);
+      apb.write(REG_CNT_FALSE_DET, 0);
+      apb.write(REG_CNT_SFD_TO, 0);
+      adc.stop();
+      irq_mon.packet_running = 0;
+      sb.step = "";
+    endtask
+
+    // results and events of a packet that ran to DONE, against the model
+    task finish_packet(int unsigned extra_events, int unsigned cleared_events, int beats);
+      logic [31:0] events;
+      logic [31:0] status;
+      logic [63:0] res_ts;
+      logic [31:0] res_flags;
+
+      wait_packet_end();
+      apb.read(REG_EVENTS, events);
+      apb.read(REG_STATUS, status);
+      model.evaluate(t0());
+      if (!model.ok) return;
+      sb.check("EVENTS against the model", (model.events() | extra_events) & ~cleared_events, events);
+      sb.check("STATUS after DONE", 32'h1 << STATUS_RESULT_VALID, status);
+
+      // DONE is set at the end of commit, one cycle after the first-path result
+      sb.check("o_irq from DONE, cycles after A", model.scalar(SCALAR_DONE_CYCLE) + 2, irq_mon.irq_cycle - arm_cycle());
+      sb.check("polarity beats accepted", beats, sts_mon.accepted);
+      compare_results(res_ts, res_flags);
+    endtask
+
+    // An abort request in the given cycle. The model runs the same packet
+    // with ABORT written in that cycle, so it decides whether the result
+    // completes first.
+    task abort_step(string point, bit with_start, string recovery);
+      logic [31:0] events;
+      logic [31:0] status;
+      logic [63:0] res_ts;
+      logic [31:0] res_flags;
+      longint cycle;
+      longint request;
+      bit draining;
+      int phase;
+
+      program_and_start();
+      cycle = point_cycle(point, phase);
+      if (cycle < 0) return;
+      reach(cycle, phase);
+      apb.write_at(arm_cycle() + cycle, REG_CTRL, with_start ? CTRL_START | CTRL_ABORT : CTRL_ABORT);
+      request = apb.last_setup;
+      wait_abort_end(request);
+
+      // the drain ends in the cycle after TLAST is taken
+      apb.read(REG_EVENTS, events);
+      draining = !sts_mon.tlast_taken;
+      apb.read(REG_STATUS, status);
+      model.evaluate_abort(t0(), int'(request - arm_cycle()));
+      if (!model.ok) return;
+      $display("INFO case %s ABORT in cycle A+%0d, EVENTS 0x%03h", tc.name, request - arm_cycle(), events);
+      sb.check("EVENTS against the model", model.events(), events);
+      sb.check("STATUS BUSY, PHASE and RESULT_VALID", model.reg_value(REG_STATUS) & 32'h4F, status & 32'h4F);
+      sb.check("STATUS DRAIN", draining, status[STATUS_DRAIN]);
+      compare_results(res_ts, res_flags);
+      sb.check_bit("o_agc_hold low after the abort", 1'b0, adc.vif.agc_hold);
+
+      if (recovery == "flush") begin
+        key_unit_reset();
+        apb.write(REG_CTRL, CTRL_FLUSH);
+        @(posedge sys.clk);
+        sts_mon.allow_ready = 0;
+        apb.read(REG_STATUS, status);
+        sb.check("STATUS after FLUSH", status & 32'h40, status);
+      end else if (draining) wait_drain_end();
+      end_of_step();
+    endtask
+
+    // Reset in mid-packet while the key unit goes on offering the old
+    // packet's words, including in the first cycle after reset.
+    task reset_step(string point, string recovery);
+      logic [31:0] data;
+      longint cycle;
+      int phase;
+
+      program_and_start();
+      cycle = point_cycle(point, phase);
+      if (cycle < 0) return;
+      reach(cycle, phase);
+      while (sys.cycle + 1 < arm_cycle() + cycle) @(posedge sys.clk);
+      reset(4, 1);
+
+      apb.read(REG_ID, data);
+      sb.check("ID in the first cycle after reset", ID_VALUE, data);
+      sb.check_bit("key unit offering a beat after reset", 1'b1, axis_vif.tvalid);
+      apb.read(REG_STATUS, data);
+      sb.check("STATUS after reset", 32'h1 << STATUS_FLUSH_REQ, data);
+      apb.read(REG_EVENTS, data);
+      sb.check("EVENTS after reset", 0, data);
+      apb.read(REG_RES_FLAGS, data);
+      sb.check("RES_FLAGS after reset", 0, data);
+
+      // START refused until FLUSH
+      apb.write(REG_CTRL, CTRL_START);
+      apb.read(REG_EVENTS, data);
+      sb.check("EVENTS after START with FLUSH_REQ set", EV_START_ERR, data);
+      apb.read(REG_STATUS, data);
+      sb.check("STATUS after the refused START", 32'h1 << STATUS_FLUSH_REQ, data);
+      apb.write(REG_EVENTS, EV_ALL);
+      sb.check("polarity beats accepted after reset", 0, sts_mon.accepted);
+
+      key_unit_reset();
+      if (recovery == "flushstart") flush_with_start = 1;
+      else begin
+        apb.write(REG_CTRL, CTRL_FLUSH);
+        apb.read(REG_STATUS, data);
+        sb.check("STATUS after FLUSH", 0, data);
+      end
+      sb.step = "";
+    endtask
+
+    // Errors of the polarity stream, each ending a packet. The stale words
+    // that follow are discarded by the feed, so the next packet starts
+    // without FLUSH unless the firmware had to reset the key unit.
+    task stream_step(string action, string arg);
+      logic [31:0] events;
+      logic [31:0] status;
+      bit draining;
+      int value = arg.atoi();
+
+      case (action)
+        "tlastearly": sts.tlast_beat = value;
+        "underrun": sts.beat_limit = value;
+        "tlastlate": sts.tlast_beat = tc.sts_data.size() - 1 + value;
+        default: ;
+      endcase
+      if (action == "rxtimeout") begin
+        tc.reg_data.push_back(value);
+        tc.reg_addr.push_back(REG_RX_TIMEOUT);
+        program_and_start();
+        void'(tc.reg_data.pop_back());
+        void'(tc.reg_addr.pop_back());
+      end else program_and_start();
+      if (action == "adcgap") begin
+        int phase;
+        longint cycle = point_cycle(arg, phase);
+        adc.gap_at_chip = int'(cycle) - 1;
+      end
+
+      // a late TLAST completes the packet
+      if (action == "tlastlate") begin
+        finish_packet(EV_LENGTH, 0, tc.sts_data.size() + value);
+        sts.tlast_beat = -1;
+        end_of_step();
+        return;
+      end
+
+      wait_packet_end();
+      apb.read(REG_EVENTS, events);
+      draining = !sts_mon.tlast_taken;
+      apb.read(REG_STATUS, status);
+      case (action)
+        "tlastearly", "underrun": sb.check("EVENTS UNDERRUN, ABORTED, DONE", EV_UNDERRUN | EV_ABORTED,
+                                           events & (EV_UNDERRUN | EV_ABORTED | EV_DONE));
+        "rxtimeout": begin
+          sb.check("EVENTS RX_TIMEOUT, ABORTED, DONE", EV_RX_TIMEOUT | EV_ABORTED,
+                   events & (EV_RX_TIMEOUT | EV_ABORTED | EV_DONE));
+          sb.check("o_irq from RX_TIMEOUT, cycles after A", 3 + 256 * value, irq_mon.irq_cycle - arm_cycle());
+        end
+        "adcgap": sb.check("EVENTS ADC_GAP, ABORTED, DONE", EV_ADC_GAP | EV_ABORTED,
+                           events & (EV_ADC_GAP | EV_ABORTED | EV_DONE));
+        default: sb.fail("stream step", "tlastearly, tlastlate, underrun, rxtimeout or adcgap", action);
+      endcase
+      sb.check("EVENTS other errors", 0, events & EV_PACKET_ERRORS & ~(EV_UNDERRUN | EV_ABORTED | EV_RX_TIMEOUT |
+                                                                          EV_ADC_GAP | EV_SFD_TIMEOUT));
+      sb.check("STATUS BUSY, PHASE and RESULT_VALID", 0, status & 32'h4F);
+      sb.check("STATUS DRAIN", draining, status[STATUS_DRAIN]);
+      apb.write(REG_EVENTS, EV_ALL);
+
+      if (action == "tlastearly") begin
+        sts.tlast_beat = -1;
+        sb.check("polarity beats accepted", value + 1, sts_mon.accepted);
+      end else if (action == "underrun") begin
+        // the key unit holds back, so the drain needs the firmware
+        apb.write(REG_CTRL, CTRL_START);
+        apb.read(REG_EVENTS, events);
+        sb.check("EVENTS after START while draining", EV_START_ERR, events);
+        apb.read(REG_STATUS, status);
+        sb.check("STATUS after the refused START", 32'h1 << STATUS_DRAIN, status);
+        sts.beat_limit = -1;
+        key_unit_reset();
+        flush_with_start = 1;
+      end else wait_drain_end();
+      end_of_step();
+    endtask
+
+    // Requests that meet in the packet controller.
+    task request_step(string action, string arg);
+      logic [31:0] data;
+      longint cycle;
+      int phase;
+
+      case (action)
+        // START while busy is refused and the packet goes on
+        "startbusy": begin
+          program_and_start();
+          cycle = point_cycle(arg, phase);
+          if (cycle < 0) return;
+          reach(cycle, phase);
+          apb.write_at(arm_cycle() + cycle, REG_CTRL, CTRL_START);
+          apb.read(REG_EVENTS, data);
+          sb.check("EVENTS START_ERR, CFG_ERR, ABORTED", EV_START_ERR, data & (EV_START_ERR | EV_CFG_ERR | EV_ABORTED));
+          apb.read(REG_STATUS, data);
+          sb.check("STATUS BUSY after START while busy", 1, data[STATUS_BUSY]);
+          apb.write(REG_EVENTS, EV_START_ERR);
+          @(posedge sys.clk);
+          irq_mon.irq_cycle = -1;
+          finish_packet(0, EV_START_ERR, tc.sts_data.size());
+        end
+
+        // FLUSH only ends a drain, so the packet goes on untouched
+        "flushbusy": begin
+          program_and_start();
+          cycle = point_cycle(arg, phase);
+          if (cycle < 0) return;
+          reach(cycle, phase);
+          apb.write_at(arm_cycle() + cycle, REG_CTRL, CTRL_FLUSH);
+          finish_packet(0, 0, tc.sts_data.size());
+        end
+
+        // an invalid configuration written during a packet meets the next START
+        "cfgnext": begin
+          int unsigned sts_cfg = tc.programmed(REG_STS_CFG, 32'h2000_1000);
+          program_and_start();
+          cycle = point_cycle(arg, phase);
+          if (cycle < 0) return;
+          reach(cycle, phase);
+          apb.write_at(arm_cycle() + cycle, REG_STS_CFG, sts_cfg & ~32'h0001_FF00);
+          apb.write(REG_STS_GAP, 32'h4);
+          finish_packet(0, 0, tc.sts_data.size());
+          apb.write(REG_EVENTS, EV_ALL);
+          apb.write(REG_CTRL, CTRL_START);
+          apb.read(REG_EVENTS, data);
+          sb.check("EVENTS after START with the configuration written during the packet", EV_CFG_ERR, data);
+          apb.read(REG_STATUS, data);
+          sb.check("STATUS BUSY after CFG_ERR", 0, data[STATUS_BUSY]);
+        end
+
+        // START and ABORT, ABORT and FLUSH while idle change nothing
+        "idle": begin
+          apb.write(REG_CTRL, CTRL_START | CTRL_ABORT);
+          apb.read(REG_EVENTS, data);
+          sb.check("EVENTS after START with ABORT while idle", 0, data);
+          apb.read(REG_STATUS, data);
+          sb.check("STATUS BUSY after START with ABORT while idle", 0, data[STATUS_BUSY]);
+          apb.write(REG_CTRL, CTRL_ABORT);
+          apb.write(REG_CTRL, CTRL_FLUSH);
+          apb.read(REG_EVENTS, data);
+          sb.check("EVENTS after ABORT and FLUSH while idle", 0, data);
+          apb.read(REG_STATUS, data);
+          sb.check("STATUS BUSY, PHASE, DRAIN, FLUSH_REQ while idle", 0, data & 32'h3F);
+          apb.read(REG_CTRL, data);
+          sb.check("CTRL reads zero", 0, data);
+        end
+
+        default: sb.fail("request step", "startbusy, flushbusy, cfgnext or idle", action);
+      endcase
+      end_of_step();
+    endtask
+
+    // Every configuration check of START on its own, then a packet whose
+    // tables hold the invalid element just past their lengths.
+    task config_step();
+      int unsigned pre_cfg = tc.programmed(REG_PRE_CFG, 32'h047F);
+      int unsigned sfd_cfg = tc.programmed(REG_SFD_CFG, 32'h0100_8008);
+      int unsigned sts_cfg = tc.programmed(REG_STS_CFG, 32'h2000_1000);
+      int unsigned fp_cfg = tc.programmed(REG_FP_CFG, 32'h0220_0460);
+      int code_len = int'(pre_cfg & 32'h7F);
+      int sfd_len = int'(sfd_cfg & 32'h7F);
+      logic [11:0] code_word = 12'(REG_PRE_CODE0 + 4 * ((code_len - 1) / 16));
+      logic [11:0] sfd_word = 12'(REG_SFD_PAT0 + 4 * ((sfd_len - 1) / 16));
+      logic [11:0] addr[$];
+      int unsigned data[$];
+      string what[$];
+      logic [31:0] events;
+      logic [31:0] status;
+
+      addr = '{REG_PRE_CFG, REG_PRE_CFG, REG_PRE_CFG, REG_PRE_CFG, REG_PRE_CFG, REG_PRE_CODE0, code_word, sfd_word,
+               REG_SFD_CFG, REG_SFD_CFG, REG_STS_CFG, REG_STS_CFG, REG_STS_CFG, REG_STS_GAP, REG_STS_GAP, REG_FP_CFG};
+      data = '{(pre_cfg & ~32'h7F) | 30, pre_cfg & ~32'h7F, pre_cfg & ~32'h1F00, 32'h0000_021F, 32'h0000_057F,
+               (tc.programmed(REG_PRE_CODE0, 0) & ~32'h3) | 32'h2,
+               (tc.programmed(code_word, 0) & ~(32'h3 << (2 * ((code_len - 1) % 16)))) |
+                   (32'h2 << (2 * ((code_len - 1) % 16))),
+               (tc.programmed(sfd_word, 0) & ~(32'h3 << (2 * ((sfd_len - 1) % 16)))) |
+                   (32'h2 << (2 * ((sfd_len - 1) % 16))),
+               (sfd_cfg & ~32'h7F) | 3, (sfd_cfg & ~32'h7F) | 65, (sts_cfg & ~32'h0001_FF00) | (15 << 8),
+               (sts_cfg & ~32'h0001_FF00) | (257 << 8), sts_cfg & ~32'h0001_FF00, 32'h4, 32'h1, fp_cfg & ~32'h0700_0000};
+      what = '{"CODE_LEN 30", "CODE_LEN 0", "SPREAD 0", "CODE_LEN 31 SPREAD 2", "CODE_LEN 127 SPREAD 5",
+               "code element 0 is 2'b10", "last code element is 2'b10", "last SFD element is 2'b10", "SFD_LEN 3",
+               "SFD_LEN 65", "SEG_LEN 15", "SEG_LEN 257", "SEG_LEN 0", "STS_GAP 4", "STS_GAP 1", "RUN_LEN 0"};
+
+      foreach (tc.reg_addr[i]) apb.write(tc.reg_addr[i][11:0], tc.reg_data[i]);
+      foreach (addr[i]) begin
+        apb.write(addr[i], data[i]);
+        apb.write(REG_CTRL, CTRL_START);
+        apb.read(REG_EVENTS, events);
+        sb.check($sformatf("EVENTS after START with %s", what[i]), EV_CFG_ERR, events);
+        apb.read(REG_STATUS, status);
+        sb.check($sformatf("STATUS after START with %s", what[i]), 0, status & 32'h4F);
+        apb.write(REG_EVENTS, EV_ALL);
+        apb.write(addr[i], tc.programmed(addr[i], 0));
+        if (addr[i] == REG_FP_CFG) apb.write(addr[i], fp_cfg);
+      end
+
+      // elements past CODE_LEN and SFD_LEN are not checked
+      code_word = 12'(REG_PRE_CODE0 + 4 * (code_len / 16));
+      sfd_word = 12'(REG_SFD_PAT0 + 4 * (sfd_len / 16));
+      data = '{tc.programmed(code_word, 0) | (32'h2 << (2 * (code_len % 16))),
+               tc.programmed(sfd_word, 0) | (32'h2 << (2 * (sfd_len % 16)))};
+      tc.reg_addr.push_back(code_word);
+      tc.reg_data.push_back(data[0]);
+      tc.reg_addr.push_back(sfd_word);
+      tc.reg_data.push_back(data[1]);
+      program_and_start();
+      finish_packet(0, 0, tc.sts_data.size());
+      repeat (2) begin
+        void'(tc.reg_addr.pop_back());
+        void'(tc.reg_data.pop_back());
+      end
+      end_of_step();
+    endtask
+
+    // EVENTS clears that meet an event in the same cycle. The write takes
+    // effect at the end of S+1, the cycle in which the event is set.
+    task events_step();
+      logic [31:0] events;
+
+      program_and_start();
+      if (confirm_at < 0 || match_at < 0 || done_at < 0) begin
+        sb.fail("events step", "a timeline", "none");
+        return;
+      end
+      apb.write_at(arm_cycle() + confirm_at - 1, REG_EVENTS, EV_PRE_CONFIRM);
+      apb.read(REG_EVENTS, events);
+      sb.check("PRE_CONFIRM cleared in its own cycle", EV_PRE_CONFIRM, events & EV_PRE_CONFIRM);
+      apb.write_at(arm_cycle() + match_at - 1, REG_EVENTS, EV_PRE_CONFIRM | EV_SFD_MATCH);
+      apb.read(REG_EVENTS, events);
+      sb.check("PRE_CONFIRM and SFD_MATCH cleared in the SFD_MATCH cycle", EV_SFD_MATCH,
+               events & (EV_PRE_CONFIRM | EV_SFD_MATCH));
+      apb.write_at(arm_cycle() + done_at, REG_EVENTS, EV_DONE);
+      finish_packet(0, EV_PRE_CONFIRM, tc.sts_data.size());
+
+      // byte strobes on the clear
+      apb.write(REG_EVENTS, EV_ALL, 0, 4'b0010);
+      apb.read(REG_EVENTS, events);
+      sb.check("EVENTS after a clear of byte 1", EV_DONE, events);
+      apb.write(REG_EVENTS, EV_ALL, 0, 4'b1110);
+      apb.read(REG_EVENTS, events);
+      sb.check("EVENTS after a clear without byte 0", EV_DONE, events);
+      apb.write(REG_EVENTS, EV_DONE, 0, 4'b0001);
+      apb.read(REG_EVENTS, events);
+      sb.check("EVENTS after a clear of byte 0", 0, events);
+      end_of_step();
+    endtask
+
+    // A clear of CNT_SFD_TO in the cycle of the SFD timeout leaves 1. The
+    // cycle is the earliest ABORT after which the model still counts it.
+    task counter_step();
+      longint low = 0;
+      longint high = done_at;
+
+      if (done_at < 0) begin
+        sb.fail("counter step", "a timeline", "none");
+        return;
+      end
+      void'(cuwb_model_run_abort(tc.stim_dir, 0, int'(high)));
+      if (cuwb_model_reg(REG_CNT_SFD_TO) == 0) begin
+        sb.fail("counter step", "an SFD timeout in the packet", "none in the model");
+        return;
+      end
+      while (high - low > 1) begin
+        longint middle = (low + high) / 2;
+        void'(cuwb_model_run_abort(tc.stim_dir, 0, int'(middle)));
+        if (cuwb_model_reg(REG_CNT_SFD_TO) != 0) high = middle;
+        else low = middle;
+      end
+      $display("INFO case %s SFD timeout in cycle A+%0d", tc.name, high);
+
+      program_and_start();
+      apb.write_at(arm_cycle() + high - 1, REG_CNT_SFD_TO, 32'h0);
+      finish_packet(0, 0, tc.sts_data.size());
+      end_of_step();
+    endtask
+
+    task run_step(string step);
+      string parts[$];
+
+      split(step, ":", parts);
+      while (parts.size() < 3) parts.push_back("");
+      sb.step = step;
+      $display("INFO case %s step %s from cycle %0d", tc.name, step, sys.cycle);
+      case (parts[0])
+        "reset": reset_step(parts[1], parts[2]);
+        "abort": abort_step(parts[1], 0, parts[2]);
+        "startabort": abort_step(parts[1], 1, parts[2]);
+        "tlastearly", "tlastlate", "underrun", "rxtimeout", "adcgap": stream_step(parts[0], parts[1]);
+        "startbusy", "flushbusy", "cfgnext", "idle": request_step(parts[0], parts[1]);
+        "cfgerr": config_step();
+        "events": events_step();
+        "counter": counter_step();
+        default: sb.fail("step", "a known step", step);
+      endcase
+
+      // the recovery must leave the next packet exact
+      if (parts[0] inside {"reset", "abort", "startabort", "tlastearly", "underrun", "rxtimeout", "adcgap"}) begin
+        sb.step = {step, " then a packet"};
+        program_and_start();
+        finish_packet(0, 0, tc.sts_data.size());
+        end_of_step();
+      end
+      sb.step = "";
+    endtask
+
+    // o_irq follows EVENTS & IRQ_EN from the cycle after the write completes
+    task check_irq(string what, bit expected);
+      @(negedge sys.clk);
+      sb.check_bit(what, expected, apb_vif.irq);
+      @(posedge sys.clk);
+    endtask
+
+    // Register periphery from a fresh reset, with FLUSH_REQ still set.
+    task register_checks();
+      reg_spec_t regs[$];
+      logic [31:0] data;
+      logic [31:0] reset_value[logic [11:0]];
+      logic [31:0] write_mask[logic [11:0]];
+      int fd;
+
+      spec_registers(regs);
+      reset(4);
+      sb.step = "registers";
+
+      // reset values, the first read in the first cycle after reset
+      foreach (regs[i]) begin
+        apb.read(regs[i].addr, data);
+        sb.check($sformatf("%s reads without wait state", regs[i].name), 1, apb.last_waited);
+        reset_value[regs[i].addr] = data;
+        if (regs[i].reset_known) sb.check($sformatf("%s reset value", regs[i].name), regs[i].reset, data);
+      end
+
+      // read masks, strobes and the reset value written back
+      foreach (regs[i]) begin
+        logic [11:0] addr = regs[i].addr;
+        string name = regs[i].name;
+        case (regs[i].access)
+          ACCESS_RW: begin
+            apb.write(addr, 32'hFFFF_FFFF);
+            apb.read(addr, data);
+            write_mask[addr] = data;
+            sb.check($sformatf("%s all ones", name), regs[i].mask, data);
+            apb.write(addr, 32'h0);
+            apb.read(addr, data);
+            sb.check($sformatf("%s all zeros", name), 0, data);
+            for (int b = 0; b < 4; b++) begin
+              apb.write(addr, 32'hFFFF_FFFF, 0, 4'(1 << b));
+              apb.read(addr, data);
+              sb.check($sformatf("%s byte %0d alone", name, b), regs[i].mask & (32'hFF << (8 * b)), data);
+              apb.write(addr, 32'h0, 0, 4'(1 << b));
+            end
+            apb.write(addr, 32'hA5C3_5A3C);
+            apb.write(addr, 32'h0000_0000, 0, 4'b0000);
+            apb.read(addr, data);
+            sb.check($sformatf("%s after a write without strobes", name), regs[i].mask & 32'hA5C3_5A3C, data);
+            apb.write(addr, reset_value[addr]);
+          end
+          ACCESS_CLEAR: begin
+            apb.write(addr, 32'hFFFF_FFFF);
+            apb.read(addr, data);
+            write_mask[addr] = data;
+            sb.check($sformatf("%s after a write", name), 0, data);
+          end
+          ACCESS_RO: begin
+            apb.write(addr, 32'hFFFF_FFFF, 1);
+            sb.check($sformatf("%s write error without wait state", name), 1, apb.last_waited);
+            apb.read(addr, data);
+            sb.check($sformatf("%s unchanged by the refused write", name), reset_value[addr], data);
+          end
+          default: ;
+        endcase
+      end
+      apb.write(REG_CIR_WIN, 32'hFFFF_FFFF, 1);
+
+      // CTRL commands act only with strobe 0 and reserved bits do nothing
+      apb.write(REG_CTRL, CTRL_FLUSH | CTRL_START, 0, 4'b1110);
+      apb.write(REG_CTRL, 32'hFFFF_FFF8);
+      apb.read(REG_STATUS, data);
+      sb.check("STATUS after CTRL writes without command", 32'h1 << STATUS_FLUSH_REQ, data);
+      apb.read(REG_EVENTS, data);
+      sb.check("EVENTS after CTRL writes without command", 0, data);
+
+      // START_ERR before CFG_ERR
+      apb.write(REG_PRE_CFG, 32'h0);
+      apb.write(REG_CTRL, CTRL_START);
+      apb.read(REG_EVENTS, data);
+      sb.check("EVENTS after an invalid START with FLUSH_REQ set", EV_START_ERR, data);
+      apb.write(REG_CTRL, CTRL_FLUSH);
+      apb.write(REG_CTRL, CTRL_START);
+      apb.read(REG_EVENTS, data);
+      sb.check("EVENTS after an invalid START", EV_START_ERR | EV_CFG_ERR, data);
+      apb.write(REG_PRE_CFG, reset_value[REG_PRE_CFG]);
+
+      // interrupt enables one at a time
+      for (int b = 0; b < 11; b++) begin
+        apb.write(REG_IRQ_EN, 32'h1 << b);
+        check_irq($sformatf("o_irq with IRQ_EN bit %0d", b), b == 5 || b == 6);
+      end
+      apb.write(REG_IRQ_EN, EV_CFG_ERR);
+      apb.write(REG_EVENTS, EV_CFG_ERR, 0, 4'b1110);
+      check_irq("o_irq after a clear without byte 0", 1'b1);
+      apb.write(REG_EVENTS, EV_START_ERR);
+      check_irq("o_irq after clearing another bit", 1'b1);
+      apb.read(REG_EVENTS, data);
+      sb.check("EVENTS after clearing START_ERR", EV_CFG_ERR, data);
+      apb.write(REG_EVENTS, EV_CFG_ERR);
+      check_irq("o_irq after the clear", 1'b0);
+      apb.write(REG_IRQ_EN, 32'h0);
+
+      // the CIR window while idle, two wait states, zero where no data is held
+      apb.write(REG_CIR_SEL, 32'h0000_0020);
+      apb.read(REG_CIR_WIN, data);
+      sb.check("preamble FIELD 2 reads zero", 0, data);
+      sb.check("CIR window wait states", 3, apb.last_waited);
+      apb.write(REG_CIR_SEL, 32'h0000_0005);
+      apb.read(12'(REG_CIR_WIN + 12'h3FC), data);
+      sb.check("STS page 1 reads zero", 0, data);
+      sb.check("CIR window wait states", 3, apb.last_waited);
+      apb.write(REG_CIR_SEL, 32'h0);
+
+      // unmapped words, read and written
+      for (int addr = 0; addr < 4096; addr += 4) begin
+        if (mapped(12'(addr))) continue;
+        apb.read(12'(addr), data, 1);
+        sb.check($sformatf("unmapped 0x%03h reads zero", addr), 0, data);
+        sb.check($sformatf("unmapped 0x%03h without wait state", addr), 1, apb.last_waited);
+        apb.write(12'(addr), 32'hFFFF_FFFF, 1);
+      end
+
+      // nothing moved
+      foreach (regs[i]) begin
+        if (regs[i].access == ACCESS_CLEAR) continue;
+        apb.read(regs[i].addr, data);
+        sb.check($sformatf("%s after the periphery checks", regs[i].name), reset_value[regs[i].addr] &
+                 ~(regs[i].addr == REG_STATUS ? 32'h1 << STATUS_FLUSH_REQ : 0), data);
+      end
+
+      // readback for the register header check
+      if (tc.reg_dump != "") begin
+        fd = $fopen(tc.reg_dump, "w");
+        if (fd == 0) sb.fail("register dump", $sformatf("%s opened", tc.reg_dump), "open failed");
+        else begin
+          foreach (regs[i])
+            if (write_mask.exists(regs[i].addr))
+              $fdisplay(fd, "%03h %s %08h %08h", regs[i].addr, regs[i].name, reset_value[regs[i].addr],
+                        write_mask[regs[i].addr]);
+            else $fdisplay(fd, "%03h %s %08h -", regs[i].addr, regs[i].name, reset_value[regs[i].addr]);
+          $fclose(fd);
+        end
+      end
+      sb.step = "";
+    endtask
+
     task run();
       logic [63:0] res_ts;
       logic [31:0] res_flags;
       logic [31:0] events;
+      logic [31:0] data;
+      int unsigned sts_words[4][];
 
       fork
         adc.run();
@@ -803,6 +1710,9 @@ package cuwb_tb_pkg;
 
       reset(8);
       after_reset();
+      if (tc.reg_check != 0) register_checks();
+      if (tc.steps.size() > 0) timeline();
+      foreach (tc.steps[i]) run_step(tc.steps[i]);
       program_and_start(1);
       if (tc.first_packet != "") error_packet();
 
@@ -822,12 +1732,22 @@ package cuwb_tb_pkg;
       if (!model.ok) return;
       sb.check("EVENTS against the model", model.events(), events);
       compare_results(res_ts, res_flags);
-      compare_cir(0, 0, CIR_PRE_TAPS);
-      compare_cir(0, 1, CIR_PRE_TAPS);
+      compare_cir(0, 0, CIR_PRE_TAPS, sts_words[0]);
+      compare_cir(0, 1, CIR_PRE_TAPS, sts_words[0]);
       sb.check_bit("model knows the STS CIR", 1'b1, model.sts_cir_known());
-      if (model.sts_cir_known())
-        for (int field = 0; field < 4; field++) compare_cir(1, field, CIR_STS_TAPS);
+      if (model.sts_cir_known()) begin
+        for (int field = 0; field < 4; field++) compare_cir(1, field, CIR_STS_TAPS, sts_words[field]);
+        dump_sts_cir(sts_words);
+      end
       if ((events & EV_DONE) != 0) compare_truth(res_ts, res_flags);
+
+      // counters clear on any write, even without strobes
+      apb.write(REG_CNT_FALSE_DET, 32'hFFFF_FFFF, 0, 4'b0000);
+      apb.write(REG_CNT_SFD_TO, 32'h0, 0, 4'b0000);
+      apb.read(REG_CNT_FALSE_DET, data);
+      sb.check("CNT_FALSE_DET after a write", 0, data);
+      apb.read(REG_CNT_SFD_TO, data);
+      sb.check("CNT_SFD_TO after a write", 0, data);
     endtask
   endclass
 

@@ -15,6 +15,11 @@ TB_CASES := $(sort $(wildcard $(TB_ROOT)/dv/tests/cases/*.txt))
 TB_NAMES := $(basename $(notdir $(TB_CASES)))
 TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix /result,$(TB_NAMES)))
 
+# the register header is checked against the map and against the reset
+# values and write masks that this case reads back
+TB_REGS_CASE := los_l31_d4_registers
+TB_CHECKS := $(TB_NAMES) regs_check
+
 # Lint and style warnings are waived here because make lint owns them, and
 # SYMRSVDWORD only reports that Verilator renames the ctrl_t field abort. The
 # unique x-assign and x-initial options let +verilator+rand+reset+2 randomise
@@ -43,7 +48,7 @@ $(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
 	elif ! $(TB_PYTHON) $(TB_ROOT)/dv/chan/cuwb_chan.py $< $(TB_RUN)/$*/stim > $(TB_RUN)/$*/chan.log 2>&1; then \
 	  echo "FAIL $* seed $$seed: channel model failed" > $@; \
 	else \
-	  $(TB_BIN) +case=$< +stim=$(TB_RUN)/$*/stim +name=$* +seed=$$seed \
+	  $(TB_BIN) +case=$< +stim=$(TB_RUN)/$*/stim +name=$* +seed=$$seed +reg_dump=$(TB_RUN)/$*/regs_dump.txt \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 > $(TB_RUN)/$*/sim.log 2>&1 || true; \
 	  if grep -q '^RESULT PASS' $(TB_RUN)/$*/sim.log; then \
 	    grep '^RESULT' $(TB_RUN)/$*/sim.log | sed 's/^RESULT //' > $@; \
@@ -55,13 +60,22 @@ $(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
 	cat $@; \
 	grep -m 12 -E '^(MISMATCH|ERROR|%Error|%Fatal)' $(TB_RUN)/$*/sim.log 2>/dev/null || true
 
+$(TB_RUN)/regs_check/result: $(TB_RUN)/$(TB_REGS_CASE)/result
+	@mkdir -p $(TB_RUN)/regs_check
+	@$(TB_PYTHON) $(TB_ROOT)/dv/tb/regs_check.py --spec $(TB_ROOT)/doc/interface.rst --header $(TB_ROOT)/sw/cuwb_regs.h \
+	  --dump $(TB_RUN)/$(TB_REGS_CASE)/regs_dump.txt > $(TB_RUN)/regs_check/check.log 2>&1; \
+	{ grep '^RESULT' $(TB_RUN)/regs_check/check.log | sed 's/^RESULT //' | grep . \
+	  || echo "FAIL regs_check: check ended without a result"; } > $@; \
+	cat $@; \
+	grep -m 12 '^MISMATCH' $(TB_RUN)/regs_check/check.log || true
+
 # A failed build still runs the cases, which then fail one by one.
 test-top:
 	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk tb-build || true
 	@rm -rf $(TB_RUN)
-	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) $(TB_RESULTS) || true
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) $(TB_RESULTS) $(TB_RUN)/regs_check/result || true
 	@passed=0; failed=0; \
-	for name in $(TB_NAMES); do \
+	for name in $(TB_CHECKS); do \
 	  if grep -q '^PASS' $(TB_RUN)/$$name/result 2>/dev/null; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); fi; \
 	done; \
