@@ -239,8 +239,10 @@ Polarity stream
 The key unit delivers ``SEG_COUNT * SEG_LEN * 512 / 8`` polarities per packet,
 32 per beat, bit 0 first, segment 0 first. A bit value of 1 is a pulse of
 positive polarity and 0 a pulse of negative polarity. The last beat carries
-TLAST. Beats are accepted from START onward while polarities are still owed
-and the FIFO has room. Every polarity is used exactly once, in order.
+TLAST. Beats are accepted from cycle A+1 while polarities are still owed and
+the FIFO has room. The key unit must offer a packet's first word no earlier
+than cycle A+1, because a drain or flush that ends at START still discards in
+cycle A. Every polarity is used exactly once, in order.
 
 .. list-table::
    :header-rows: 1
@@ -370,11 +372,11 @@ two wait states.
    * - 0x00C
      - STATUS
      - RO
-     - 0 BUSY, 3:1 PHASE, 4 DRAIN, 5 FLUSH_REQ, 6 RESULT_VALID
+     - 0 BUSY, 3:1 PHASE, 4 DRAIN, 5 FLUSH_REQ, 6 RESULT_VALID (reset 0x20)
    * - 0x010
      - EVENTS
      - W1C
-     - event bits 10:0
+     - event bits 10:0 (reset 0)
    * - 0x014
      - IRQ_EN
      - RW
@@ -446,11 +448,11 @@ two wait states.
    * - 0x080 to 0x09C
      - PRE_CODE0 to 7
      - RW
-     - element ``16*w + j`` at bits ``2j+1:2j`` of word ``w``
+     - element ``16*w + j`` at bits ``2j+1:2j`` of word ``w`` (reset 0)
    * - 0x0A0 to 0x0AC
      - SFD_PAT0 to 3
      - RW
-     - element ``16*w + j`` at bits ``2j+1:2j`` of word ``w``; element 0 is sent first
+     - element ``16*w + j`` at bits ``2j+1:2j`` of word ``w``; element 0 is sent first (reset 0)
    * - 0x100
      - RES_FLAGS
      - RO
