@@ -214,8 +214,13 @@ and ``sh = E - 1``.
 #. ``q = floor((64*mag + den) / (2*den))``, between 0 and 32.
 #. ``pos = 64*j + q`` if ``v_c >= v_a``, otherwise ``pos = 64*j - q``.
 
-If ``j = 0`` or ``j = SL - 1``, the interpolation is skipped and
-``pos = 64*j``. The STS first path is ``fp_tap = floor(pos / 64)`` and
+At the first tap of the span the missing neighbour counts as zero
+(``a = 0`` when ``j = 0``), because the taps ahead of a first path hold only
+noise, so a path on tap 0 is still interpolated. At the last tap
+(``j = SL - 1``) the interpolation is skipped and ``pos = 64*j``, because the
+missing tap after it can be the larger one. When ``a``, ``b`` and ``c`` are
+all zero (only possible with a zero threshold), ``den`` is zero and
+``q = 0``. The STS first path is ``fp_tap = floor(pos / 64)`` and
 ``fp_frac = pos mod 64``, so that its position is ``fp_tap + fp_frac / 64``
 taps (1/64 tap is 15.65 ps).
 

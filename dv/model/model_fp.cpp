@@ -154,20 +154,23 @@ FpEval FirstPath::evaluate() {
   eval.fp_index = j;
 
   // sub-tap interpolation
-  if (j == 0 || j == length - 1) {
+  if (j == length - 1) {
     eval.pos = 64 * j;
     return eval;
   }
   auto mant = [](uint32_t code) { return (code >> 10) == 0 ? int64_t(code) : int64_t(1024 + (code & 1023)); };
   auto shift = [](uint32_t code) { return (code >> 10) == 0 ? 0 : int((code >> 10) - 1); };
-  uint32_t ca = span_[j - 1], cb = span_[j], cc = span_[j + 1];
+  uint32_t ca = j == 0 ? 0 : span_[j - 1];
+  uint32_t cb = span_[j];
+  uint32_t cc = span_[j + 1];
   int sb = shift(cb);
   int64_t va = mant(ca) >> (sb - shift(ca));
   int64_t vb = mant(cb);
   int64_t vc = mant(cc) >> (sb - shift(cc));
   int64_t den = 2 * vb - va - vc;
   int64_t mag = std::llabs(vc - va);
-  int64_t q = (64 * mag + den) / (2 * den);
+  // a zero code on tap 0 can pass a zero threshold and give den = 0, in which case pos stays on the tap
+  int64_t q = den == 0 ? 0 : (64 * mag + den) / (2 * den);
   eval.pos = int(vc >= va ? 64 * j + q : 64 * j - q);
   return eval;
 }

@@ -116,7 +116,7 @@ module cuwb_fp_eval
   logic        [  CODE_W-1:0] left_r;
   logic        [  CODE_W-1:0] mid_r;
   logic        [  CODE_W-1:0] right_r;
-  logic                       edge_r;
+  logic                       last_r;
   logic        [   EXP_W-1:0] mid_shift;
   logic        [    MANT_W:0] left_v_r;
   logic        [    MANT_W:0] mid_v_r;
@@ -332,7 +332,7 @@ module cuwb_fp_eval
         left_r  <= (fp_idx_r == '0) ? '0 : i_span[fp_idx_r-TAP_W'(1)];
         mid_r   <= i_span[fp_idx_r];
         right_r <= (fp_idx_r == '1) ? '0 : i_span[fp_idx_r+TAP_W'(1)];
-        edge_r  <= fp_idx_r == '0 || SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
+        last_r  <= SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
       end
       ST_NORM: begin
         left_v_r  <= mantissa(left_r) >> (mid_shift - scale_shift(left_r[CODE_W-1:MANT_W]));
@@ -349,7 +349,7 @@ module cuwb_fp_eval
         rising_r <= !slope_r[MANT_W+1];
       end
       ST_POS: begin
-        if (edge_r || no_fp) begin
+        if (no_fp || last_r) begin
           pos_r <= {fp_idx_r, SUBTAP_W'(0)};
         end else if (rising_r) begin
           pos_r <= {fp_idx_r, SUBTAP_W'(0)} + POS_W'(div_quo);
@@ -462,7 +462,7 @@ module cuwb_fp_eval
       end
     end else if (state_r == ST_FRAC_DIV) begin
       div_start = 1'b1;
-      if (!edge_r && !no_fp && den_r != '0) begin
+      if (!no_fp && !last_r && den_r != '0) begin
         div_num = {1'b0, mag_r, 6'd0} + 18'(den_r);
         div_den = {den_r[MANT_W+1:0], 1'b0};
       end
@@ -555,7 +555,7 @@ module cuwb_fp_eval
   endproperty
   property p_den_positive;
     @(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_FRAC_DIV && !no_fp && !edge_r |-> !den_r[MANT_W+2] && den_r != '0;
+      state_r == ST_FRAC_DIV && !no_fp && !last_r |-> !den_r[MANT_W+2];
   endproperty
   property p_noise_in_bin;
     @(posedge i_clk) disable iff (!i_rst_n)
