@@ -1,0 +1,198 @@
+import contextlib
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "chan"))
+import cuwb_chan as chan  # noqa: E402
+
+SAMPLE_NS = chan.SAMPLE_NS
+PULSES_PER_UNIT = chan.SEG_UNIT // chan.PULSE_SPACING
+
+# post-correlation first-path SNR of every population
+FP_SNR_DB = 15.0
+
+# packet and channel of the ranging population
+RANGING = {
+    "code_len": 127,
+    "spread": 4,
+    "psr": 64,
+    "sfd_len": 8,
+    "seg_count": 1,
+    "seg_len": 16,
+    "gap": 0,
+    "sts_offset": 128,
+    "win_pre": 32,
+    "code_zeros": 0,
+    "channel": "multipath",
+    "paths": 12,
+    "fp_below_db_max": 12.0,
+    "fp_sep_ns": 3.0,
+    "delay_spread_ns": 15.0,
+    "peak_delay_ns_min": 0.0,
+    "peak_delay_ns_max": 30.0,
+    "adc_rms": 24.0,
+    "adc_peak": 96.0,
+}
+
+# early path ahead of the true first path, in ns and dB below the strongest path
+EARLY_ADVANCE_NS = (10.0, 25.0)
+EARLY_BELOW_DB = (0.0, 6.0)
+
+# late peaks for the latency cases
+LATENCY = [
+    {"name": "lat_peak255_seg4", "win_pre": 62, "peak_ns": 193.3, "seg_count": 4, "gap": 0},
+    {"name": "lat_winpre0_seg4", "win_pre": 0, "peak_ns": 150.0, "seg_count": 4, "gap": 512},
+    {"name": "lat_winpre0_seg1", "win_pre": 0, "peak_ns": 120.0, "seg_count": 1, "gap": 0},
+]
+
+
+def packet_case(kind, seed, ppm=0.0, index=0):
+    case = dict(chan.DEFAULTS, **RANGING)
+    case.update(name=f"{kind}_{seed}", seed=seed, ppm=ppm)
+    if kind == "latency":
+        spec = LATENCY[index]
+        case.update(name=spec["name"], win_pre=spec["win_pre"], seg_count=spec["seg_count"],
+                    gap=spec["gap"], peak_delay_ns_min=spec["peak_ns"], peak_delay_ns_max=spec["peak_ns"])
+    if kind in ("noise", "early", "latency"):
+        case["fp_check"] = 0
+    return case
+
+
+def write_case(case, path):
+    with open(path, "w") as handle:
+        for key, value in case.items():
+            handle.write(f"{key} {value}\n")
+
+
+def sts_pulse_count(case):
+    return case["seg_count"] * case["seg_len"] * PULSES_PER_UNIT
+
+
+@contextlib.contextmanager
+def patched(name, replacement):
+    original = getattr(chan, name)
+    setattr(chan, name, replacement)
+    try:
+        yield original
+    finally:
+        setattr(chan, name, original)
+
+
+def sfd_score(trial, lead=64, trail=64):
+    length = len(trial)
+    stream = np.concatenate([np.ones(lead), trial, np.zeros(trail)])
+    windows = np.lib.stride_tricks.sliding_window_view(stream, length)
+    magnitude = np.abs(windows).sum(axis=1)
+    keep = magnitude != 0
+    keep[lead] = False
+    if not np.any(keep):
+        return 0.0
+    return max(0.0, float(np.max((windows[keep] @ trial) / magnitude[keep])))
+
+
+# Draws and picks exactly as cuwb_chan.make_sfd, with the score vectorised,
+# because the original loop dominates the generation time.
+def fast_sfd(length, rng, tries=400):
+    best = None
+    zeros = length // 4
+    for _ in range(tries):
+        trial = rng.choice([-1, 1], size=length)
+        if zeros:
+            trial[rng.choice(length, size=zeros, replace=False)] = 0
+        if trial[-1] == 0:
+            continue
+        score = sfd_score(trial)
+        if best is None or score < best[0]:
+            best = (score, trial)
+    return best[1].astype(np.int64), best[0]
+
+
+class Capture:
+    def __init__(self):
+        self.signal = None
+        self.scale = None
+
+
+def run_generate(case, kind, attack, capture):
+    pulses = sts_pulse_count(case)
+    original_pulses = chan.packet_pulses
+    original_receive = chan.receive
+    original_quantise = chan.quantise
+
+    # noise-only packets keep preamble and SFD and send no STS pulse
+    def packet_pulses(case_, code, sfd, polarity, start_chip):
+        chips, amps, rmarker, last_chip = original_pulses(case_, code, sfd, polarity, start_chip)
+        if kind == "noise":
+            chips, amps = chips[:-pulses], amps[:-pulses]
+        return chips, amps, rmarker, last_chip
+
+    # The early copy is computed 64 samples late and moved back, because the
+    # channel kernel only spans non-negative delays.
+    def receive(case_, chips, amps, delays, gains, total_chips):
+        out = original_receive(case_, chips, amps, delays, gains, total_chips)
+        if attack is None:
+            return out
+        fake = amps.copy()
+        fake[-pulses:] = attack["polarity"]
+        strongest = np.max(np.abs(gains))
+        gain = strongest * 10 ** (-attack["below_db"] / 20) * np.exp(2j * np.pi * attack["phase"])
+        lead = 64
+        delay = delays[0] - attack["advance_ns"] / SAMPLE_NS + lead
+        early = original_receive(case_, chips, fake, np.array([delay]), np.array([gain]), total_chips)
+        out[:-lead] += early[lead:]
+        return out
+
+    def make_sfd(length, rng, tries=400):
+        return fast_sfd(length, rng, tries)
+
+    def quantise(signal, scale):
+        if capture is not None:
+            capture.signal = signal.copy()
+            capture.scale = scale
+        return original_quantise(signal, scale)
+
+    with patched("packet_pulses", packet_pulses), patched("receive", receive), patched("quantise", quantise), \
+            patched("make_sfd", make_sfd):
+        return chan.generate(case)
+
+
+def make_attack(case):
+    rng = np.random.default_rng([case["seed"], 0xEA41])
+    return {
+        "advance_ns": float(rng.uniform(*EARLY_ADVANCE_NS)),
+        "below_db": float(rng.uniform(*EARLY_BELOW_DB)),
+        "phase": float(rng.uniform()),
+        "polarity": rng.choice([-1.0, 1.0], size=sts_pulse_count(case)),
+    }
+
+
+def first_path_snr_db(case, truth):
+    re = float(truth["path_re"].split(",")[0])
+    im = float(truth["path_im"].split(",")[0])
+    scale = float(truth["scale"])
+    noise_power = 2.0 * (float(truth["noise_rms"]) / scale) ** 2
+    return 10 * math.log10(sts_pulse_count(case) * (re * re + im * im) / noise_power)
+
+
+def generate(case, kind, folder, capture=None):
+    # the trial pass measures the noise, so the second lands on the target SNR
+    attack = make_attack(case) if kind == "early" else None
+    trial = dict(case, snr_db=0.0)
+    first = run_generate(trial, kind, attack, None)
+    target = FP_SNR_DB if kind != "latency" else FP_SNR_DB + 15.0
+    snr_db = trial["snr_db"] + target - first_path_snr_db(case, first["truth"])
+    final_case = dict(case, snr_db=round(snr_db, 6))
+    result = run_generate(final_case, kind, attack, capture)
+    chan.write_stimulus(result, folder)
+    info = {
+        "snr_db": final_case["snr_db"],
+        "fp_snr_db": first_path_snr_db(case, result["truth"]),
+        "sat_chips": int(result["truth"]["sat_chips"]),
+    }
+    if attack is not None:
+        info["early_advance_ns"] = attack["advance_ns"]
+        info["early_below_db"] = attack["below_db"]
+    return result, final_case, info

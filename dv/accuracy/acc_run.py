@@ -1,0 +1,453 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+import multiprocessing
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import acc_chan  # noqa: E402
+import acc_ref  # noqa: E402
+
+FP_TOL_NS = 0.3
+RANGING_TARGET = 0.95
+NO_FP_TARGET = 0.99
+EARLY_TARGET = 0.99
+LATENCY_MAX = 1024
+CIR_SIGMAS = 6.0
+
+SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000}
+FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY)}
+CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1}
+
+SIM_TIMEOUT_S = 600
+MODEL_CHECKS = ("against the model", "result register", "CIR field", "CNT_FALSE_DET", "CNT_SFD_TO",
+                "Assertion failed", "%Error", "%Fatal")
+MODEL_REGS = {"RES_FLAGS": 0x100, "RES_TS_LO": 0x104, "RES_TS_HI": 0x108, "RES_FP": 0x10C, "RES_POW": 0x110,
+              "RES_NOISE": 0x114}
+NOISE_DRAWS = 400
+
+# tb checks whose outcome is the measurement itself, not a model mismatch
+OUTCOME_CHECKS = ("RES_FLAGS NO_FP", "RES_FLAGS INCONSISTENT", "first path at the RMARKER",
+                  "cycles from the last STS chip")
+
+
+def parse_sim(text):
+    out = {"regs": {}, "mismatch": [], "result": None, "chip0": None, "latency": None}
+    for line in text.splitlines():
+        m = re.search(r"chip 0 in cycle (\d+)", line)
+        if m:
+            out["chip0"] = int(m.group(1))
+        m = re.search(r"register 0x([0-9a-f]+) = 0x([0-9a-f]+)", line)
+        if m:
+            out["regs"][int(m.group(1), 16)] = int(m.group(2), 16)
+        m = re.search(r"result latency (-?\d+) cycles", line)
+        if m:
+            out["latency"] = int(m.group(1))
+        if line.startswith("MISMATCH") and not any(check in line for check in OUTCOME_CHECKS):
+            out["mismatch"].append(line.strip())
+        if line.startswith("RESULT"):
+            out["result"] = line.strip()
+        if "Assertion failed" in line or line.startswith("%Error") or line.startswith("%Fatal"):
+            out["mismatch"].append(line.strip())
+    return out
+
+
+def model_lines(record, args):
+    for folder in [args.out] + getattr(args, "add", []):
+        path = os.path.join(folder, record["name"], "sim.log")
+        if os.path.exists(path):
+            with open(path) as handle:
+                return parse_sim(handle.read())["mismatch"]
+    return record.get("mismatch", [])
+
+
+def parse_model(text):
+    out = {"sts": [], "win_base": None, "regs": {}}
+    for line in text.splitlines():
+        fields = line.split()
+        if len(fields) == 2 and fields[0] in MODEL_REGS:
+            out["regs"][MODEL_REGS[fields[0]]] = int(fields[1], 16)
+        m = re.search(r"rmarker (\d+) frozen", line)
+        if m:
+            out["rmarker"] = int(m.group(1))
+        m = re.search(r"win_base (\d+)", line)
+        if m:
+            out["win_base"] = int(m.group(1))
+        m = re.search(r"peak_index (\d+) thr 0x([0-9a-f]+)", line)
+        if m:
+            out["peak_index"] = int(m.group(1))
+            out["thr"] = int(m.group(2), 16)
+        m = re.search(r"^fp_tap (\d+) fp_frac (\d+) pre_fp (\d+)", line)
+        if m:
+            out["fp_tap"] = int(m.group(1)) + int(m.group(2)) / 64
+            out["pre_fp"] = int(m.group(3))
+        if line.startswith("sts "):
+            fields = line.split()
+            out["sts"].append((int(fields[2]), int(fields[3]), int(fields[4])))
+    return out
+
+
+def first_path(sim, truth):
+    regs = sim["regs"]
+    flags = regs.get(0x100, 0)
+    record = {"valid": bool(flags & 1), "no_fp": bool(flags & 2), "inconsistent": bool(flags & 4),
+              "noise_code": regs.get(0x114, 0) & 0xFFFF, "measured": None, "error_ns": None}
+    if record["valid"] and not record["no_fp"] and sim["chip0"] is not None:
+        ts = ((regs.get(0x108, 0) & 0xFF) << 32) | regs.get(0x104, 0)
+        rel = (ts - 128 * sim["chip0"]) % (1 << 40)
+        if rel >= 1 << 39:
+            rel -= 1 << 40
+        record["measured"] = rel / 64.0
+        record["error_ns"] = (record["measured"] - float(truth["fp_sample"])) * acc_ref.TAP_NS
+    return record
+
+
+def cir_check(result, capture, model, case):
+    pulses = acc_chan.sts_pulse_count(case)
+    polarity = np.asarray(result["polarity"])
+    design = np.array([complex(re_, im_) for re_, im_, _ in model["sts"]])
+    reference = acc_ref.table_gain() * acc_ref.float_sts_cir(capture.signal * capture.scale, polarity,
+                                                             model["win_base"])
+    error = design - reference
+    sigma = acc_ref.cir_error_sigma(pulses)
+    parts = np.concatenate([error.real, error.imag])
+    fit = np.vdot(reference, design) / np.vdot(reference, reference)
+    return {"worst_sigmas": float(np.max(np.abs(parts)) / sigma), "rms_sigmas": float(np.sqrt(np.mean(parts ** 2)) / sigma),
+            "sigma": sigma, "peak": float(np.max(np.abs(reference))), "fit_gain": [fit.real, fit.imag]}
+
+
+def run_packet(job):
+    kind, seed, index = job["kind"], job["seed"], job["index"]
+    case = acc_chan.packet_case(kind, seed, job["ppm"], index)
+    folder = os.path.join(job["out"], case["name"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    stim = os.path.join(folder, "stim")
+    case_path = os.path.join(folder, "case.txt")
+    record = {"kind": kind, "name": case["name"], "seed": seed, "ppm": job["ppm"]}
+    started = time.time()
+
+    try:
+        capture = acc_chan.Capture() if kind == "ranging" else None
+        result, final_case, info = acc_chan.generate(case, kind, stim, capture)
+        acc_chan.write_case(final_case, case_path)
+        record.update(info)
+        truth = result["truth"]
+        record["truth"] = float(truth["fp_sample"])
+        record["noise_rms"] = float(truth["noise_rms"])
+
+        text = subprocess.run([job["model"], stim, "--cir", "--trace"], capture_output=True, text=True,
+                              timeout=SIM_TIMEOUT_S, check=False).stdout
+        model = parse_model(text)
+
+        # the model run reads the results of the reference model, with t0 zero
+        if job["engine"] == "model":
+            sim = {"regs": model["regs"], "mismatch": [], "result": None, "chip0": 0, "latency": None}
+        else:
+            command = [job["sim"], f"+case={case_path}", f"+stim={stim}", f"+name={case['name']}", f"+seed={seed}",
+                       f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+            with open(os.path.join(folder, "sim.log"), "w") as log:
+                subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT_S, check=False)
+            with open(os.path.join(folder, "sim.log")) as log:
+                sim = parse_sim(log.read())
+        record.update(first_path(sim, truth))
+        record["latency"] = sim["latency"]
+        record["mismatch"] = sim["mismatch"][:40]
+        record["mismatch_count"] = len(sim["mismatch"])
+        record["tb_result"] = sim["result"]
+        record["engine"] = job["engine"]
+
+        record["peak_index"] = model.get("peak_index")
+        record["model_fp_tap"] = model.get("fp_tap")
+        record["pre_fp"] = model.get("pre_fp")
+        symbol = 2 * case["code_len"] * case["spread"]
+        record["sfd_ok"] = abs(model.get("rmarker", -symbol) - float(truth["peak_sample"])) < symbol / 2
+        if len(model["sts"]) == acc_ref.STS_TAPS:
+            powers = np.array([re_ * re_ + im_ * im_ for re_, im_, _ in model["sts"]], dtype=np.float64)
+            first = acc_ref.noise_start(case["win_pre"])
+            record["model_noise_code"] = int(acc_ref.noise_code(powers[first:])[()])
+        if kind == "ranging" and model["sts"] and model.get("thr") and model["win_base"]:
+            tap = int(np.floor(record["truth"] + 2 * case["sts_offset"] - model["win_base"]))
+            taps = [powers[k] if 0 <= k < acc_ref.STS_TAPS else 0.0 for k in range(tap - 1, tap + 3)]
+            record["fp_taps_db"] = [round(10 * math.log10(max(p, 1.0) / acc_ref.lin(model["thr"])[()]), 1) for p in taps]
+        if kind == "noise":
+            record["noise_mean"] = acc_ref.expected_tap_noise(record["noise_rms"], acc_chan.sts_pulse_count(case))
+            if model["sts"]:
+                record["tap_power_ratio"] = float(np.mean(powers) / record["noise_mean"])
+        if kind == "ranging" and case["seg_count"] == 1 and not job["ppm"] and record["sat_chips"] == 0 \
+                and model["win_base"]:
+            record["cir"] = cir_check(result, capture, model, final_case)
+    except Exception as error:  # a packet that cannot run is a failed packet
+        record["error"] = f"{type(error).__name__}: {error}"
+
+    record["seconds"] = round(time.time() - started, 2)
+    if not job["keep"]:
+        shutil.rmtree(stim, ignore_errors=True)
+    return record
+
+
+def judge(record):
+    if "error" in record:
+        return False
+    kind = record["kind"]
+    if kind == "ranging":
+        return record["error_ns"] is not None and abs(record["error_ns"]) <= FP_TOL_NS
+    if kind == "noise":
+        return record["valid"] and record["no_fp"]
+    if kind == "early":
+        return record["valid"] and record["inconsistent"]
+    return record.get("engine") == "model" or (record["latency"] is not None and record["latency"] <= LATENCY_MAX)
+
+
+def rare(misses, count, rate):
+    # chance of this many misses or more at the target miss rate
+    return sum(math.comb(count, k) * rate ** k * (1 - rate) ** (count - k) for k in range(misses, count + 1))
+
+
+def target_check(records, kind, target, exact, lines):
+    group = [r for r in records if r["kind"] == kind]
+    if not group:
+        return None
+    hits = sum(judge(r) for r in group)
+    fraction = hits / len(group)
+    if exact:
+        ok = fraction >= target
+        rule = f"at least {100 * target:.0f}%"
+    else:
+        ok = rare(len(group) - hits, len(group), 1 - target) >= 1e-3
+        rule = f"consistent with {100 * target:.0f}% at the 0.1% level"
+    lost = sum(not r.get("valid") for r in group)
+    lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), target {rule}: {'PASS' if ok else 'FAIL'}")
+    lines.append(f"  {lost} of the {len(group)} ended without a result and count as misses")
+    return ok
+
+
+def miss_classes(records, lines):
+    misses = [r for r in records if r["kind"] == "ranging" and not judge(r)]
+    if not misses:
+        return
+    none = sum(r.get("error_ns") is None for r in misses)
+    late = [r for r in misses if r.get("error_ns") is not None and r["error_ns"] > 1.0]
+    single = sum(sum(v >= 0 for v in r.get("fp_taps_db", [])) == 1 for r in late)
+    early = sum(r.get("error_ns") is not None and r["error_ns"] < -1.0 for r in misses)
+    near = len(misses) - none - len(late) - early
+    lines.append(f"ranging misses: {none} without a first path, {len(late)} late by more than 1 ns "
+                 f"({single} of them with exactly one tap at the true first path at or above the threshold), "
+                 f"{early} early by more than 1 ns, {near} within 1 ns")
+
+
+def print_misses(records, lines):
+    for r in sorted(records, key=lambda r: (r["kind"], r["seed"])):
+        if judge(r):
+            continue
+        measured = "none" if r.get("measured") is None else f"{r['measured']:.3f}"
+        error = "none" if r.get("error_ns") is None else f"{r['error_ns']:.3f} ns"
+        detail = r.get("error") or (f"flags valid {int(r.get('valid', 0))} no_fp {int(r.get('no_fp', 0))} "
+                                    f"inconsistent {int(r.get('inconsistent', 0))} latency {r.get('latency')}")
+        if "fp_taps_db" in r:
+            detail += ", taps at the true first path over the threshold " + " ".join(f"{v:+.1f}" for v in r["fp_taps_db"]) + " dB"
+        lines.append(f"miss {r['kind']} case {r['name']} seed {r['seed']} truth {r.get('truth', 0):.3f} "
+                     f"measured {measured} error {error} ({detail})")
+
+
+def latency_check(records, lines):
+    if all(r.get("engine") == "model" for r in records):
+        lines.append("latency: not measured, because the model run has no cycle timing")
+        return None
+    values = [(r["latency"], r["name"]) for r in records if r.get("latency") is not None and r.get("sfd_ok")]
+    missing = [r["name"] for r in records
+               if r.get("engine", "rtl") == "rtl" and r.get("latency") is None and r.get("valid")]
+    wrong_symbol = sum(r.get("latency") is not None and not r.get("sfd_ok") for r in records)
+    if not values:
+        lines.append("latency: no packet reached DONE: FAIL")
+        return False
+    worst = max(values)
+    ok = worst[0] <= LATENCY_MAX and not missing
+    lines.append(f"latency: worst {worst[0]} cycles ({worst[1]}) over {len(values)} packets, "
+                 f"limit {LATENCY_MAX}: {'PASS' if ok else 'FAIL'}")
+    lines.append(f"  packets with the SFD matched on a wrong symbol, left out: {wrong_symbol}")
+    for r in records:
+        if r["kind"] == "latency":
+            lines.append(f"  {r['name']}: {r.get('latency')} cycles, STS peak at tap {r.get('peak_index')}")
+    return ok
+
+
+def cir_property(records, lines):
+    group = [r for r in records if r["kind"] == "ranging"]
+    checked = [r for r in group if "cir" in r]
+    if not checked:
+        lines.append("cir bound: no packet checked: FAIL")
+        return False
+    worst = max(r["cir"]["worst_sigmas"] for r in checked)
+    rms = np.mean([r["cir"]["rms_sigmas"] for r in checked])
+    differs = [r["name"] for r in checked if any("STS CIR" in m for m in r["mismatch"])]
+    ok = worst <= CIR_SIGMAS and not differs
+    lines.append(f"cir bound: {len(checked)} of {len(group)} ranging packets, worst {worst:.2f} sigma (bound {CIR_SIGMAS:.0f}), "
+                 f"rms {rms:.3f} sigma, sigma {checked[0]['cir']['sigma']:.1f}, "
+                 f"design CIR differs from the model in {len(differs)}: {'PASS' if ok else 'FAIL'}")
+    return ok
+
+
+def noise_property(records, lines):
+    group = [r for r in records if r["kind"] == "noise" and r.get("valid") and "noise_mean" in r]
+    total = sum(r["kind"] == "noise" for r in records)
+    if len(group) < 2:
+        lines.append(f"noise estimate: {len(group)} of {total} noise-only packets have a result: FAIL")
+        return False
+    rng = np.random.default_rng(0x5EED)
+    ratios = np.array([acc_ref.lin(r["noise_code"])[()] / r["noise_mean"] for r in group])
+    reference = np.concatenate([acc_ref.reference_ratios(r["noise_mean"], NOISE_DRAWS, rng) for r in group])
+    n = len(ratios)
+    mean_ref, std_ref = reference.mean(), reference.std()
+    kurtosis = np.mean((reference - mean_ref) ** 4) / std_ref ** 4
+    mean_ok = abs(ratios.mean() - mean_ref) <= 3 * std_ref / math.sqrt(n)
+    std_ratio = ratios.std(ddof=1) / std_ref
+    std_ok = abs(std_ratio - 1) <= 3 * math.sqrt((kurtosis - 1) / (4 * n))
+    ks = acc_ref.ks_statistic(ratios, reference)
+    ks_limit = 1.95 * math.sqrt((n + len(reference)) / (n * len(reference)))
+    exact = sum(r.get("model_noise_code") == r["noise_code"] for r in group)
+    power = [r["tap_power_ratio"] for r in group if "tap_power_ratio" in r]
+    order_mean, order_std = acc_ref.order_statistic()
+    ok = mean_ok and std_ok and ks <= ks_limit
+    lines.append(f"noise estimate: {n} of {total} packets, mean {ratios.mean():.4f} of the tap power against "
+                 f"{mean_ref:.4f} +- {3 * std_ref / math.sqrt(n):.4f}, spread {std_ratio:.3f} of {std_ref:.4f}, "
+                 f"KS {ks:.4f} (limit {ks_limit:.4f}): {'PASS' if ok else 'FAIL'}")
+    lines.append(f"  order statistic alone {order_mean:.4f} +- {order_std:.4f}; "
+                 f"noise code recomputed from the CIR taps agrees in {exact} of {n}")
+    if power:
+        lines.append(f"  mean power of all 256 noise-only taps over the predicted m: {np.mean(power):.4f} "
+                     f"+- {np.std(power) / math.sqrt(len(power)):.4f}")
+    return ok
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Corridor-UWB accuracy runs")
+    parser.add_argument("--sim", required=True, help="top-level testbench binary")
+    parser.add_argument("--model", required=True, help="reference model driver")
+    parser.add_argument("--out", required=True, help="run folder")
+    parser.add_argument("--suite", choices=["full", "ci"], default="full")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--ppm-max", type=float, default=0.0, help="offsets are drawn from +-ppm-max")
+    parser.add_argument("--count", action="append", default=[], metavar="KIND=N", help="override a packet count")
+    parser.add_argument("--set", action="append", default=[], metavar="KEY=VALUE",
+                        help="override a packet or channel parameter of the populations")
+    parser.add_argument("--engine", choices=["rtl", "model"], default="rtl",
+                        help="take the results from the testbench or from the reference model alone")
+    parser.add_argument("--summary", action="store_true", help="only summarise results.jsonl of the run folder")
+    parser.add_argument("--add", action="append", default=[], metavar="DIR",
+                        help="with --summary, also take the results of another run folder")
+    parser.add_argument("--start", action="append", default=[], metavar="KIND=N",
+                        help="first packet index of a population")
+    parser.add_argument("--keep", action="store_true", help="keep the stimulus of passing packets")
+    args = parser.parse_args(argv)
+
+    counts = dict(FULL_COUNTS if args.suite == "full" else CI_COUNTS)
+    for item in args.count:
+        kind, value = item.split("=")
+        counts[kind] = int(value)
+    for item in args.set:
+        key, value = item.split("=")
+        acc_chan.RANGING[key] = type(acc_chan.RANGING[key])(value)
+    if args.summary:
+        records = {}
+        for folder in [args.out] + args.add:
+            with open(os.path.join(folder, "results.jsonl")) as handle:
+                for line in filter(str.strip, handle):
+                    try:
+                        record = json.loads(line)
+                    except json.JSONDecodeError:
+                        continue
+                    records.setdefault((record["kind"], record["seed"]), record)
+        return summarise(list(records.values()), args)
+    for path in (args.sim, args.model) if args.engine == "rtl" else (args.model,):
+        if not os.access(path, os.X_OK):
+            print(f"cannot run {path}")
+            print("0 passed, 1 failed")
+            return 1
+
+    starts = dict.fromkeys(counts, 0)
+    for item in args.start:
+        kind, value = item.split("=")
+        starts[kind] = int(value)
+
+    # interleaved, so that a run cut short still samples every population
+    jobs = []
+    for index in range(max(counts.values())):
+        for kind, count in counts.items():
+            if index < starts[kind] or index >= count:
+                continue
+            seed = SEED_BASE[kind] + index
+            offset_rng = np.random.default_rng([seed, 0x99])
+            ppm = float(offset_rng.uniform(-args.ppm_max, args.ppm_max)) if args.ppm_max else 0.0
+            jobs.append({"kind": kind, "seed": seed, "index": index, "ppm": ppm,
+                         "out": args.out, "sim": os.path.abspath(args.sim), "model": os.path.abspath(args.model),
+                         "keep": args.keep, "engine": args.engine})
+
+    os.makedirs(args.out, exist_ok=True)
+    records = []
+    started = time.time()
+    with multiprocessing.Pool(args.jobs) as pool, open(os.path.join(args.out, "results.jsonl"), "w") as handle:
+        for record in pool.imap_unordered(run_packet, jobs):
+            records.append(record)
+            handle.write(json.dumps(record) + "\n")
+            handle.flush()
+            if len(records) % 50 == 0:
+                print(f"{len(records)} of {len(jobs)} packets, {time.time() - started:.0f} s", flush=True)
+    return summarise(records, args)
+
+
+def summarise(records, args):
+    exact = args.suite == "full"
+    offsets = max(abs(r["ppm"]) for r in records) if records else 0.0
+    engines = {engine: sum(r.get("engine", "rtl") == engine for r in records) for engine in ("rtl", "model")}
+    lines = [f"offsets covered: up to {offsets:g} ppm (drawn from +-{args.ppm_max:g} ppm)",
+             f"packets: {engines['rtl']} through the RTL testbench, {engines['model']} through the model alone"]
+    checks = [
+        target_check(records, "ranging", RANGING_TARGET, exact, lines),
+        target_check(records, "noise", NO_FP_TARGET, exact, lines),
+        target_check(records, "early", EARLY_TARGET, exact, lines),
+        latency_check(records, lines),
+        cir_property(records, lines),
+        noise_property(records, lines),
+    ]
+    checks = [c for c in checks if c is not None]
+    mismatched = [r for r in records if r.get("mismatch_count")]
+    against = sorted(r["name"] for r in mismatched if any(check in line for line in model_lines(r, args)
+                                                          for check in MODEL_CHECKS))
+    lines.append(f"packets with testbench mismatches other than the measured outcome: {len(mismatched)}, "
+                 f"of which the RTL differs from the model in {len(against)}: {' '.join(against)}")
+    errors = [r for r in records if r["kind"] == "ranging" and r.get("error_ns") is not None]
+    if errors:
+        values = np.array([r["error_ns"] for r in errors])
+        lines.append(f"ranging error over {len(values)} results: mean {values.mean():.3f} ns, "
+                     f"rms {np.sqrt(np.mean(values ** 2)):.3f} ns, 95th percentile of |error| "
+                     f"{np.percentile(np.abs(values), 95):.3f} ns")
+    attacked = [r for r in records if r["kind"] == "early" and r.get("error_ns") is not None]
+    if attacked:
+        shortened = sum(r["error_ns"] < -FP_TOL_NS for r in attacked)
+        far = sum(r["error_ns"] < -1.0 for r in attacked)
+        worst = min(r["error_ns"] for r in attacked)
+        lines.append(f"early energy: reported first path earlier than the truth by more than {FP_TOL_NS} ns in "
+                     f"{shortened} and by more than 1 ns in {far} of {len(attacked)} packets with a first path, "
+                     f"earliest {worst:.2f} ns")
+    miss_classes(records, lines)
+    print_misses(records, lines)
+    passed = sum(bool(c) for c in checks)
+    lines.append(f"{passed} passed, {len(checks) - passed} failed")
+    text = "\n".join(lines)
+    print(text)
+    with open(os.path.join(args.out, "summary.txt"), "w") as handle:
+        handle.write(text + "\n")
+    return 0 if passed == len(checks) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

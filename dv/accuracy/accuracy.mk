@@ -1,0 +1,22 @@
+ACC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+ACC_BUILD ?= $(ACC_ROOT)/build/accuracy
+ACC_PYTHON ?= python3
+ACC_JOBS ?= $(shell nproc)
+ACC_CI_JOBS ?= 2
+ACC_PPM_MAX ?= 0
+ACC_ENGINE ?= rtl
+ACC_SIM ?= $(TB_BIN)
+ACC_MODEL ?= $(abspath $(MODEL_BIN))
+ACC_DEPS ?= $(TB_BIN) $(MODEL_BIN)
+ACC_RUN := $(ACC_PYTHON) $(ACC_ROOT)/dv/accuracy/acc_run.py --sim $(ACC_SIM) --model $(ACC_MODEL) \
+  --ppm-max $(ACC_PPM_MAX)
+
+.PHONY: accuracy accuracy-ci
+
+# full counts of the use cases, over every core
+accuracy: $(ACC_DEPS)
+	$(ACC_RUN) --suite full --engine $(ACC_ENGINE) --jobs $(ACC_JOBS) --out $(ACC_BUILD)/full-$(ACC_ENGINE)
+
+# fixed seeds, part of make test
+accuracy-ci: $(ACC_DEPS)
+	$(ACC_RUN) --suite ci --jobs $(ACC_CI_JOBS) --out $(ACC_BUILD)/ci
