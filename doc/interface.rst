@@ -529,6 +529,9 @@ Limits
   units see the sample stream delayed by 320 cycles, so an STS offset of zero
   is served.
 * The receive window must end before the chip index wraps, at 2^24 chips.
+* The result (DONE) follows the last STS chip within 1,024 cycles. The last
+  STS chip is the cycle in which the ADC presents the last chip of the last
+  segment as it arrives through the first path.
 
 Unit interfaces
 ---------------
