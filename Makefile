@@ -1,0 +1,80 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TOP := cuwb_top
+RTL_F := rtl/cuwb.f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+.PHONY: all lint lint-verilator lint-slang elab test tools clean
+
+all: lint elab test
+
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) g++ python3; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@python3 -c "import numpy" || { echo "missing python module: numpy"; exit 1; }
+
+lint: lint-verilator lint-slang
+
+lint-verilator: tools
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/cuwb.vlt -f $(RTL_F)
+
+lint-slang: tools
+	$(SLANG) --top $(TOP) -f $(RTL_F)
+
+# no latch, no loop, no undriven or multiply driven net
+elab: tools
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "\
+	  read_slang -f $(RTL_F) --top $(TOP); \
+	  hierarchy -check -top $(TOP); \
+	  proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; \
+	  opt_clean; \
+	  check -assert -noinit"
+	@echo "elab: $(TOP) clean"
+
+include dv/model/model.mk
+include dv/tb/tb.mk
+include dv/unit/unit.mk
+include dv/accuracy/accuracy.mk
+include dv/mutants.mk
+
+test: tools
+	$(MAKE) test-unit
+	$(MAKE) test-top
+	$(MAKE) accuracy-ci
+
+clean:
+	rm -rf $(BUILD)
+
+# synthesis and timing on ASAP7, outside the repository
+FLOW_HOME ?= /opt/orfs/flow
+SYN_DESIGN ?= cuwb_top
+SYN_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-syn-$(SYN_DESIGN)
+SYN_HIER ?= 0
+SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_DESIGN) \
+  SYNTH_HIERARCHICAL=$(SYN_HIER)
+SYN_RESULTS := $(SYN_WORK)/results/asap7/cuwb/base
+SYN_UNITS := u_fe u_acq u_sfd u_sts_feed u_sts_corr u_seg_comb u_fp u_csr
+
+.PHONY: synth
+synth: tools
+	@mkdir -p $(SYN_WORK) $(BUILD)/syn
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	grep -E "Number of cells|Chip area for top module" $(SYN_WORK)/reports/asap7/cuwb/base/synth_stat.txt | tail -2 \
+	  | tee $(BUILD)/syn/$(SYN_DESIGN).txt
+	for corner in WC BC; do \
+	  libs=$$($(SYN_FLOW) CORNER=$$corner print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	  LIB_FILES="$$libs" NETLIST=$(SYN_RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
+	    CORNER_NAME=$$corner DESIGN_NAME=$(SYN_DESIGN) UNITS="$(SYN_UNITS)" \
+	    sta -no_init -exit syn/report.tcl 2>&1 | grep -v '^Warning' | tee -a $(BUILD)/syn/$(SYN_DESIGN).txt; \
+	done

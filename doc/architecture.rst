@@ -1,0 +1,139 @@
+Architecture
+============
+
+Corridor-UWB runs on one clock, ``i_clk`` at 499.2 MHz, which is the chip
+rate. Each cycle carries one chip as two complex samples, so one sample is
+one CIR tap of 1.0016 ns. The APB port runs on the same clock and the block
+has no clock-domain crossing. ``cuwb_top`` only instantiates and connects
+eight units, each a folder under ``rtl/`` with its own file list.
+
+.. code-block:: text
+
+    ADC pairs --> cuwb_fe --+--> sample stream --> cuwb_acq --> block CIR --> cuwb_sfd --> preamble CIR
+     sat, gain     ^        |                  \               ^ symbols       | passes
+                   | NCO    |                   +--> cuwb_sfd (despreader) ----+  v
+                   +--------+----- cuwb_acq                                      cuwb_fp <-- final CIR
+                            |                                                       |          ^
+                            +--> delayed stream --> cuwb_sts_corr <-- pulses <-- cuwb_sts_feed <-- AXI4-Stream
+                                                        | banks                      ^ first path
+                                                        v                            |
+                                                  cuwb_seg_comb ---------------------+
+    APB4 <--> cuwb_csr: registers, active configuration, system time, packet control, CIR window, interrupt
+
+Data path
+---------
+
+``cuwb_fe`` blanks saturated pairs, removes DC, derotates by a 24-bit NCO
+advanced once per sample, clamps to ±511 and aligns the stream to the
+transmitter's time with the drift aligner. It numbers chips from START and
+hands the same stream to the STS units again after a fixed delay of 320
+cycles. The delay lets the STS window open before the SFD match is known,
+because the window may start up to 511 samples ahead of the STS offset.
+
+``cuwb_acq`` folds eight-symbol blocks into ping-pong buffers and correlates
+the folded symbol with the ternary code on 64 lanes. It detects a block whose
+peak stands out from the off-peak mean, and confirms a detection with the
+next block. After confirmation it qualifies each block from its despread
+symbols and streams the block CIR to ``cuwb_sfd``.
+
+``cuwb_sfd`` despreads every grid symbol at the peak lag, accumulates the
+qualified block CIRs into the preamble CIR (1,024 taps in SRAM, rotated so
+that the peak sits at tap ``P``), and correlates the last symbols against the
+SFD pattern. The accumulation stream feeds ``cuwb_fp``, which evaluates the
+preamble first path once per pass.
+
+``cuwb_sts_feed`` schedules each STS pulse from the SFD match, the STS offset
+and the preamble first path, and hands one polarity per pulse to
+``cuwb_sts_corr``. The correlator keeps 256 complex lags per segment in 32
+lanes and two banks. ``cuwb_seg_comb`` estimates each segment's residual phase,
+combines the segments and streams the final CIR to ``cuwb_fp``, which reports
+the first path, the timestamp and the quality figures to ``cuwb_csr``.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Owner
+     - Size
+     - Kind
+   * - Fold buffers
+     - acq
+     - 2 x 1,088 samples x 2 x 13 bits
+     - flops, 64 banks each
+   * - Preamble CIR
+     - sfd
+     - 1,024 taps x 2 x 26 bits
+     - RAM wrapper, one read and one write port
+   * - STS delay line
+     - fe
+     - 320 pairs of the sample stream
+     - RAM wrapper, one read and one write port
+   * - STS accumulators
+     - sts_corr
+     - 2 banks x 256 x 2 x 24 bits
+     - flops, 32 lane files
+   * - Combined CIR
+     - seg_comb
+     - 256 x (2 x 27 + 49) bits
+     - RAM wrapper, one read and one write port
+   * - Search span
+     - fp
+     - 256 taps x about 16 bits
+     - flops
+   * - Polarity FIFO
+     - sts_feed
+     - 16 x 33 bits
+     - flops
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Budget
+     - Plan
+   * - Clock
+     - 2.003 ns at the slow ASAP7 corner
+     - at most one 24-bit add or one 12 x 12 multiply per stage
+   * - Correlator per block
+     - within 8 symbols
+     - ``ceil(N/64) * L`` cycles plus pipeline, started after the block's last despread symbol
+   * - Preamble pass
+     - published by the block start after next
+     - pass, accumulation and first-path evaluation end before block ``b+2`` starts
+   * - STS MACs
+     - 32 per cycle
+     - 32 lanes, eight-cycle reuse, no stall
+   * - Accumulator range
+     - 24 bits
+     - 511 x 16,384 pulses < 2^23
+   * - Result latency
+     - 1,024 cycles from the last STS chip
+     - front end and delay 350, window tail 128, hand-off and combining about 340, first path about 100
+
+Design decisions
+----------------
+
+The plan was reviewed before the design started, and four further cases were
+raised against it later. The fixes are part of the design:
+
+* Each STS accumulator entry carries a written bit, cleared at arm, abort and
+  bank release, and an unwritten entry counts as zero. A first-pulse write
+  would be lost when the aligner inserts a chip inside the first pulse's
+  window.
+* A block qualifies for the preamble CIR on the coherent sum of its eight
+  despread symbols, referred to the preamble phase, against half its running
+  mean. A test of each symbol alone rejects most good blocks at the required
+  SNR.
+* After reset the feed refuses START and holds ``o_sts_tready`` low until
+  firmware has reset the key unit and written FLUSH, so that no beat of an
+  interrupted packet reaches the next one.
+* The preamble first path is published at block boundaries and frozen at the
+  SFD match, so the STS window never waits for a pass in progress.
+
+``doc/design_review.rst`` lists every finding with its test.

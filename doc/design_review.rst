@@ -1,0 +1,93 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it, working concrete cases through it. A second set of cases was
+raised against the plan afterwards. Every case below held for the plan, and
+the design carries its fix. The last column names the test or run that
+covers it, or says that it has not landed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - After a receive timeout with 16 of 32 polarity words taken, word 16 stays on the bus and becomes pulse 0 of the next packet. With 33 beats, beat 33 opens the next packet, which then underruns.
+     - high
+     - A packet that ends without TLAST leaves the feed discarding up to and including TLAST. START is refused during the drain, and FLUSH ends it.
+     - Top-level cases ``los_l31_d4_stream_errors``, ``los_l31_d4_abort_phases``, ``los_l127_d1_underrun`` and ``mp_l31_d4_rx_timeout`` (``make test-top``), each followed by a packet whose polarities are checked exactly
+   * - 2
+     - A circular preamble CIR searched as linear. Peak at lag 12 with the first path 20 taps earlier stores the path at lag 1,008, and the search stops at lag 0.
+     - high
+     - Each block CIR is written at ``(l - p + P) mod N``, so the peak sits near tap ``P`` with the search span before it.
+     - Top-level cases ``*_lag_*`` with the peak lag swept from 0 to N - 1 and the first path 20 to 30 ns ahead (``make test-top``)
+   * - 3
+     - The sweep left a bin before the block's detection was known, so a confirmation came from a block folded in another bin.
+     - high
+     - Two blocks per bin, candidate then confirmation, and the bin holds while a confirmation is pending.
+     - not landed yet (sweep not built)
+   * - 4
+     - At 40 ppm acquisition needs 7 bins, up to 16 blocks to confirm and about 10 qualified blocks for the carrier loop. A 64-symbol preamble never confirms above about 23 ppm.
+     - high
+     - Block-rate carrier loop over qualified blocks. The specification states the minimum preamble (256 symbols at 40 ppm, or a start bin within half a bin).
+     - not landed yet (loop not built)
+   * - 5
+     - A 16-sample aligner delay line runs out after 100,000 chips at 40 ppm, so segments land 31 taps apart.
+     - high
+     - Every second move in one direction is a whole chip, dropped or inserted, and units schedule on "reached or passed".
+     - Drop and insert in every stream consumer at unit level (``make test-unit-acq``, ``make test-unit-sts_corr``). The top-level test at ±40 ppm has not landed, because the aligner only moves with the carrier loop
+   * - 6
+     - The timestamp dropped the aligner's sub-sample residual, up to 0.4 ns at 10 ppm.
+     - high
+     - The timestamp adds the RMARKER fraction minus the mean fraction over the STS pulses.
+     - not landed yet (the aligner does not move before the carrier loop is built)
+   * - 7
+     - The preamble pass overran its block, needed a third SRAM access per cycle and could still run when the STS CIR arrived.
+     - high
+     - Batches drain while the next computes, the first-path unit snoops the accumulation stream, and the preamble first path is published at block boundaries and frozen at the SFD match.
+     - Publication and freeze timing in ``make test-unit-fp``, the SFD match swept across the pass start in ``make test-unit-acq``, and STS offset zero after an SFD ending early in a block (``*_sfd_early``, ``make test-top``)
+   * - 8
+     - Result latency with a late peak and a sequential search reached 1,041 cycles, and the search walked a RAM.
+     - medium
+     - Parallel compare, run mask and priority encoder over a 256-tap flop array, and a quantile by prefix sum.
+     - Result latency checked against 1,024 cycles in every top-level case, worst case with ``WIN_PRE`` 0 (``*_win_first*``, ``make test-top``)
+   * - 9
+     - A 32-bit non-coherent sum overflows for a line-of-sight tap of 128 LSB on the longest segment.
+     - medium
+     - 49-bit non-coherent sum, modelled bit-exactly.
+     - Four 131,072-chip segments with a full-scale tap, compared bit-exactly with the model (``los_l31_d4_seg256_full``, ``make test-top``)
+   * - 10
+     - Two paths 0.5 dB and 120 degrees apart make a single peak lag hop between blocks, read as 41 kHz of offset.
+     - medium
+     - Inner product over the candidate's 8 strongest lags, and over the running CIR's 8 strongest taps for the loop.
+     - not landed yet (estimate not built)
+   * - 11
+     - SFD blocks steer the carrier loop and enter the preamble CIR, so the loop steps the NCO inside the SFD.
+     - medium
+     - Only qualified blocks steer the loop or enter the CIR, and the loop freezes at the SFD match.
+     - Negative and zero symbols against qualification in ``make test-unit-acq``, and the 64-symbol SFD in ``mp_l127_d2_seg2_sfd64`` (``make test-top``). The loop part has not landed
+   * - 12
+     - An insert during a segment's first pulse skips the first-pulse write of two taps, so the previous packet's sums stay there and give two false taps ahead of the path.
+     - high
+     - A written bit per accumulator entry, cleared at arm, abort and bank release. An unwritten entry counts as zero.
+     - An insert inside a segment's first pulse after a packet with strong taps (``make test-unit-sts_corr``)
+   * - 13
+     - A strong preamble detected 10 ppm off the centre bin confirms there, and the phase step of 0.65 cycle per block aliases to -0.35, so the NCO ends one turn per block wrong and no block qualifies.
+     - high
+     - Hold the bin one more block after confirmation and take the phase step between adjacent despread symbols to choose the alias.
+     - not landed yet (estimate not built)
+   * - 14
+     - At 15 dB final SNR a despread symbol is only 3 dB above noise, so the rule that all eight symbols of a block pass rejects 82% of good blocks.
+     - high
+     - Qualify on the real part of the coherent sum of the eight symbols, referred to the preamble phase, against half its running mean.
+     - Qualification of every block in ``make test-unit-acq``, and the ranging run of ``make accuracy``
+   * - 15
+     - After a reset in mid-packet the key unit still offers the old packet's words, so later packets take the wrong polarities with no error.
+     - high
+     - After reset START is refused and ``o_sts_tready`` stays low until FLUSH, written after firmware resets the key unit.
+     - Reset in every phase with the old words still offered, START refused until FLUSH (``los_l31_d4_reset_phases``, ``make test-top``)
