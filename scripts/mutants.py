@@ -969,6 +969,10 @@ def prove(args, root, row, work_dir, entries, result):
     entries = [e for e in entries if e.endswith(('.sv', '.v'))]
     (work_dir / 'gold.f').write_text(''.join(f'{root / e}\n' for e in entries))
     (work_dir / 'gate.f').write_text(''.join(f'{work_dir / e}\n' for e in entries))
+    # wrappers named <id>_*.sv beside the proof are read from the work folder
+    proof = root / row['proof']
+    for extra in proof.parent.glob(f"{row['id']}_*.sv"):
+        shutil.copy(extra, work_dir / extra.name)
     command = ['eqy', '-f', '-d', str(work_dir / 'proof'), str(root / row['proof'])]
     status, timed_out, seconds = call(command, work_dir, work_dir / 'proof.log', args.timeout)
     result['seconds'] += seconds

@@ -808,6 +808,80 @@ module tb_fp;
     finish(name, before_passed, before_failed);
   endtask
 
+  // With CODE_LEN * SPREAD odd, N = 4*Q + 2 and tap P + 3*Q exists just past
+  // the noise region. Counted, it would move the quantile to the other power
+  // level, and a path at taps 20 and 21 between the levels shows which was used.
+  task automatic noise_edge(string name, int unsigned seed, int code_len, int spread, bit loud_outside);
+    fp_schedule plan = new();
+    fp_config cfg = new();
+    cir_shape shape;
+    int order[$];
+    int slots[$];
+    int before_passed = sb.passed;
+    int before_failed = sb.failed;
+    int n;
+    int q;
+    int p;
+    int count;
+    int rank;
+    int quiet;
+    int expected_tap;
+    real quiet_pow = 2.0 ** 20;
+    real loud_pow = 2.0 ** 40;
+    cfg.code_len = code_len;
+    cfg.spread = spread;
+    cfg.noise_factor = 8;
+    cfg.peak_frac = 0;
+    cfg.run_len = 2;
+    n = cfg.sym_smp();
+    q = n / 4;
+    p = cfg.peak_tap();
+    count = 2 * q;
+
+    // quantile rank on the boundary between the levels
+    cfg.quantile = 63;
+    while (cfg.quantile > 1 &&
+           ((count + 1) * cfg.quantile / 64 == count * cfg.quantile / 64) == loud_outside)
+      cfg.quantile--;
+    rank = count * cfg.quantile / 64;
+    quiet = loud_outside ? rank + 1 : rank;
+    sb.test = name;
+    sb.check(n % 4 == 2 && p == q && p + p / 4 <= PRE_SPAN && quiet < count &&
+             ((count + 1) * cfg.quantile / 64 == rank + loud_outside),
+             $sformatf("noise edge setup: N %0d quantile %0d rank %0d quiet %0d", n, cfg.quantile, rank, quiet));
+
+    start(name, seed, cfg);
+    shape = new(n);
+    foreach (shape.pow[k]) shape.pow[k] = 100;
+    for (int k = p + q; k < p + 3 * q; k++) slots.push_back(k);
+    slots.shuffle();
+    foreach (slots[k])
+      shape.pow[slots[k]] = longint'((k < quiet ? quiet_pow : loud_pow) * (1.0 + 0.3 * random.uniform()));
+    shape.pow[p + 3 * q] = longint'((loud_outside ? loud_pow : quiet_pow) * (1.0 + 0.3 * random.uniform()));
+
+    // early path between the levels, strongest path at P
+    shape.pow[20] = longint'(2.0 ** 30);
+    shape.pow[21] = longint'(0.9 * 2.0 ** 30);
+    shape.pow[p] = longint'(2.0 ** 50);
+    shape.pow[p + 1] = longint'(2.0 ** 49);
+
+    // the quiet level sets the threshold when the quantile falls among the quiet taps
+    expected_tap = loud_outside ? 20 : p;
+    plan.idle(4);
+    order_ascending(n, order);
+    order.shuffle();
+    void'(plan.pass(random, shape, order, 1'b0, 10));
+    plan.mark_blk_start(plan.now() - 1 + PRE_PENDING);
+    plan.mark_match(plan.now() + 3, 0);
+    plan.idle(10);
+    void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
+    env.run(plan);
+    sb.check(env.frozen && env.frozen_tap == expected_tap,
+             $sformatf("preamble first path %0d from the model, %0d from the noise region rule", env.frozen_tap,
+                       expected_tap));
+    finish(name, before_passed, before_failed);
+  endtask
+
   initial begin
     fp_config cfg;
     int unsigned seed = 1;
@@ -838,6 +912,12 @@ module tb_fp;
     reset_case("reset", seed + 33);
     cfg = new();
     packet("after_reset", seed + 34, cfg, 0);
+
+    // tap just past the preamble noise region, loud and quiet
+    noise_edge("noise_edge_loud_31x3", seed + 35, 31, 3, 1'b1);
+    noise_edge("noise_edge_quiet_31x3", seed + 36, 31, 3, 1'b0);
+    noise_edge("noise_edge_loud_127x3", seed + 37, 127, 3, 1'b1);
+    noise_edge("noise_edge_quiet_127x1", seed + 38, 127, 1, 1'b0);
 
     // a preamble pass four cycles after arm, after a packet of another symbol length
     cfg = new();

@@ -94,6 +94,8 @@ package tb_sts_corr_pkg;
     int arm_at = -1;
     bit stray_after_end = 1'b0;
     int arm_pulse = 0;
+    int stop_after_last = -1;
+    bit stop_by_reset = 1'b0;
 
     function int unsigned gap_chips();
       return 8 * gap;
@@ -134,6 +136,7 @@ package tb_sts_corr_pkg;
     handed_t handed[$];
     int read_order[$];
     int release_wait;
+    bit hold_last;
     bit pipe_en[3];
     int pipe_bank[3];
     int pipe_tap[3];
@@ -328,7 +331,7 @@ package tb_sts_corr_pkg;
         end
       end else if (release_wait > 0) begin
         release_wait--;
-      end else begin
+      end else if (!(hold_last && handed[0].last_seg)) begin
         rel.release_bank = 1'b1;
         rel.bank = handed[0].bank[0];
         cuwb_model_corr_release(handed[0].bank);
@@ -362,6 +365,7 @@ package tb_sts_corr_pkg;
       int done_cycle = -1;
       plan_stream(pkt, cycles);
       release_wait = -1;
+      hold_last = pkt.stop_after_last >= 0;
 
       for (int t = 0; t < cycles && t < watchdog; t++) begin
         smp_t smp = '0;
@@ -393,9 +397,12 @@ package tb_sts_corr_pkg;
             pulse.odd = !pkt.win_base[0];
           end
         end
+        // an abort takes back every handed bank
         if (t == pkt.abort_at) begin
           ctrl.abort = 1'b1;
           stopped = 1'b1;
+          handed.delete();
+          read_order.delete();
         end
 
         // pulses and model
@@ -438,6 +445,11 @@ package tb_sts_corr_pkg;
           sb.check(vif.bank.ready == (ready != 0), $sformatf("bank ready %0d, model %0d", vif.bank.ready, ready));
           if (ready != 0) begin
             take_ready();
+            // abort or reset with the last bank still handed
+            if (handed[$].last_seg && pkt.stop_after_last >= 0) begin
+              if (pkt.stop_by_reset) pkt.reset_at = t + pkt.stop_after_last;
+              else pkt.abort_at = t + pkt.stop_after_last;
+            end
             sb.check(vif.bank.bank == 1'(handed[$].bank) && vif.bank.seg == SEG_W'(handed[$].seg) &&
                      vif.bank.last_seg == handed[$].last_seg,
                      $sformatf("bank %0d seg %0d last %0d, model %0d %0d %0d", vif.bank.bank, vif.bank.seg,
@@ -471,6 +483,9 @@ package tb_sts_corr_pkg;
           end
           vif.rst_n = 1'b1;
           expect_idle = 1'b1;
+          handed.delete();
+          read_order.delete();
+          pipe_en = '{default: 0};
           sb.check(vif.idle == 1'b1, "idle in the first cycle after reset");
           return;
         end
@@ -555,6 +570,7 @@ module tb_sts_corr;
 
   initial begin
     corr_packet pkt;
+    bit stop_kind[4] = '{1'b0, 1'b0, 1'b1, 1'b1};
     int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     sb = new();
@@ -645,6 +661,21 @@ module tb_sts_corr;
     pkt = make(seed + 13);
     pkt.seg_count = 1;
     run("rearm", seed + 13, pkt, 1'b1);
+
+    // Abort or reset while the bank of the last segment is handed, then a
+    // longer packet. The last bank of the first packet is bank 0 or bank 1,
+    // and the next packet hands that bank for a segment that is not its last.
+    foreach (stop_kind[k]) begin
+      pkt = make(seed + 40 + 2 * k);
+      pkt.seg_count = 1 + k % 2;
+      pkt.stop_after_last = k < 2 ? 500 : 60;
+      pkt.stop_by_reset = stop_kind[k];
+      run($sformatf("%s_last_bank%0d", stop_kind[k] ? "reset" : "abort", k % 2), seed + 40 + 2 * k, pkt);
+      pkt = make(seed + 41 + 2 * k);
+      pkt.seg_count = 2 + k % 2;
+      if (stop_kind[k]) pkt.arm_at = 0;
+      run($sformatf("after_%s_bank%0d", stop_kind[k] ? "reset" : "abort", k % 2), seed + 41 + 2 * k, pkt, 1'b1);
+    end
 
     // extra pulses inside a slot, odd and even
     pkt = make(seed + 14);
