@@ -176,7 +176,8 @@ A survivor gets a new test that kills it, or a proof that it is equivalent.
 The proof is an ``eqy`` configuration in the repository, named by its path in
 the ``proof`` column. It is run in ``build/mutants/<id>/``, where ``gold.f``
 lists the product files and ``gate.f`` the mutated copy, both with absolute
-paths. At most two rows may carry a waiver, and each waiver is a sentence that
+paths. Wrapper modules named ``<id>_*.sv`` beside the proof are copied into
+that folder, so the proof can read them by name. At most two rows may carry a waiver, and each waiver is a sentence that
 gives the reason. The script refuses a table with more.
 
 Table
