@@ -110,8 +110,8 @@ def read_case(path):
 
 
 def streams(seed):
-    children = np.random.SeedSequence(seed).spawn(6)
-    names = ["code", "sfd", "channel", "noise", "polarity", "start"]
+    children = np.random.SeedSequence(seed).spawn(7)
+    names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer"]
     return {name: np.random.default_rng(child) for name, child in zip(names, children)}
 
 
@@ -419,9 +419,18 @@ def generate(case, seed=None):
         noise_power = total_pulses * fp_power / 10 ** (case["fp_snr_db"] / 10)
     fp_snr_post = 10 * np.log10(total_pulses * fp_power / noise_power)
     noise = np.sqrt(noise_power / 2) * (rng["noise"].standard_normal(len(clean)) + 1j * rng["noise"].standard_normal(len(clean)))
+
+    # continuous-wave interferer
+    tone_power = 0.0
+    if "cw_db" in case:
+        tone_power = noise_power * 10 ** (case["cw_db"] / 10)
+        step = 2 * np.pi * case.get("cw_freq_mhz", 0.0) * 1e6 * SAMPLE_NS * 1e-9
+        phase = 2 * np.pi * rng["interferer"].uniform()
+        clean = clean + np.sqrt(tone_power) * np.exp(1j * (step * np.arange(len(clean)) + phase))
+
     # rms target, lowered where sparse pulses would clip
     peak = max(np.max(np.abs(clean.real)), np.max(np.abs(clean.imag)))
-    scale = min(case["adc_rms"] / np.sqrt((signal_power + noise_power) / 2), case["adc_peak"] / peak)
+    scale = min(case["adc_rms"] / np.sqrt((signal_power + noise_power + tone_power) / 2), case["adc_peak"] / peak)
     re, im, clipped = quantise(clean + noise, scale)
 
     # truth at the rmarker, in samples from sample 0
@@ -435,6 +444,10 @@ def generate(case, seed=None):
     nonzero = int(np.count_nonzero(code))
 
     rx_timeout = (rmarker + case["rx_margin_chips"] + 255) // 256
+    truth_extra = {}
+    if tone_power:
+        truth_extra["cw_db"] = f"{10 * np.log10(tone_power / noise_power):.2f}"
+        truth_extra["cw_rms"] = f"{np.sqrt(tone_power / 2) * scale:.4f}"
     return {
         "case": case,
         "code": code,
@@ -475,6 +488,7 @@ def generate(case, seed=None):
             "cir_pre_im": ",".join(f"{v:.3f}" for v in nonzero * per_pulse.imag),
             "cir_sts_re": ",".join(f"{v:.1f}" for v in total_pulses * per_pulse.real),
             "cir_sts_im": ",".join(f"{v:.1f}" for v in total_pulses * per_pulse.imag),
+            **truth_extra,
         },
     }
 
