@@ -1,0 +1,179 @@
+# Corridor-UWB receive baseband
+
+Corridor-UWB is the secure-ranging receive baseband of a smartphone UWB
+coprocessor, in SystemVerilog. It takes two complex 8-bit ADC samples per
+cycle at 499.2 MHz (998.4 MS/s), acquires a ternary preamble, finds the SFD,
+correlates up to four STS segments over a 256-tap window against polarities
+from an AXI4-Stream, combines them and reports the first-path time through an
+APB4 register port with an interrupt.
+
+```
+ ADC pairs --> cuwb_fe --+--> sample stream --> cuwb_acq --> block CIR --> cuwb_sfd --> preamble CIR
+  sat, gain      ^  notch |                         ^   symbols              | passes
+                 |        |                         +----- cuwb_sfd <--------+  v
+                 +--------+-- NCO                                           cuwb_fp <-- final CIR
+                          |                                                   |            ^
+                          +--> delayed stream --> cuwb_sts_corr <-- pulses <-- cuwb_sts_feed <-- AXI4-Stream
+                                                      | banks                  ^ first path
+                                                      v                        |
+                                                cuwb_seg_comb -----------------+
+ APB4 <--> cuwb_csr: registers, active configuration, system time, packet control, CIR window, IRQ
+```
+
+## Features
+
+- Front end: saturation blanking with hold-off and per-segment counts, DC
+  removal, narrowband interferer detector with an LMS tracking notch, 24-bit
+  NCO derotation from a quarter-wave table, symmetric clamp to ±511, drift
+  aligner with whole-chip drop and insert, and a 320-cycle delayed copy of the
+  stream for the STS units.
+- Acquisition: eight-symbol folding into ping-pong buffers of 64 banks, a
+  64-lane ternary circular correlator, detection against the scaled off-peak
+  mean, two-block confirmation, block qualification on the coherent sum of the
+  despread symbols.
+- SFD: despreader, SFD matcher over a programmed ternary pattern, SFD timeout,
+  preamble CIR of 1,024 taps accumulated in a RAM with the peak rotated to a
+  fixed tap.
+- STS: polarity FIFO scheduled on the chip index with underrun, length and
+  drain handling, 32 MAC lanes over 256 lags in two banks of 24-bit
+  accumulators with written bits, per-segment phase by CORDIC over the
+  strongest taps, reliability test, coherent and non-coherent combining.
+- First path: 64-bin log-power noise histogram with a programmable quantile,
+  threshold from noise and peak, parallel search back with a run rule,
+  sub-tap interpolation to 1/64 tap, STS against preamble consistency flag,
+  quality figure and a 40-bit timestamp in 1/128 chip.
+- Registers: full APB4 map with configuration shadowed at START, events and
+  interrupt, counters and a CIR readout window. The C header is
+  `sw/cuwb_regs.h`.
+
+The specification is `doc/interface.rst` with the unit chapters in
+`doc/units/`. The architecture is in `doc/architecture.rst`, the review table
+in `doc/design_review.rst` and the verification plan in
+`doc/verification.rst`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | one folder per unit with its `.f` list, `rtl/cuwb.f` for the whole block, package, RAM wrappers, lint waivers |
+| `dv/` | reference model (`model`), channel model (`chan`), top-level testbench (`tb`), unit testbenches (`unit`), accuracy runs, test cases, mutation table |
+| `doc/` | specification and reference manual in reStructuredText |
+| `syn/` | OpenROAD flow configuration, constraints, timing report script and the register-file model |
+| `sw/` | register header |
+| `scripts/` | file-list expansion, sine table generator, mutation script |
+
+## Running
+
+`bash .ci/run` is the test command. It runs `make lint elab` and `make test`,
+then the mutation rows of every unit. The targets are:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the whole block |
+| `make elab` | Yosys reads the block and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | unit testbenches, top-level cases, register header check and the CI subset of the accuracy runs |
+| `make mutants` | the deliberate one-line bugs of `dv/mutants.csv` against their tests |
+| `make accuracy` | the full channel counts of the use cases, outside CI |
+| `make synth` | synthesis and timing on ASAP7 with the OpenROAD flow, outside CI |
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, the OpenROAD
+flow with the ASAP7 platform, g++ and Python 3 with NumPy.
+
+## Measured results
+
+All figures come from the RTL of this revision unless the row says
+otherwise. A run that did not meet its target is marked as a miss and is also
+in the known issues.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
+| Top-level cases | 47 cases and the register header check pass, every result register and CIR word bit-exact against the model | all pass | `make test-top` |
+| Unit testbenches | acq 1,907,441, sts_corr 553,371, fp 415,296 checks, none failed | all pass | `make test-unit` |
+| First-path error, top-level cases | worst 0.14 ns inside the window, 0.27 ns with the path on tap 255 | 0.3 ns | `make test-top` |
+| Result latency | worst 825 cycles (four segments, `WIN_PRE` 0) | 1,024 cycles | `make test-top`, `make accuracy` |
+| Use case 1, ranging at 0 ppm | 1,665 of 2,000 within 0.3 ns (83.25%); 942 packets through the RTL, 1,058 through the model | 95% | `make accuracy` (**miss**) |
+| Use case 1 at up to 40 ppm | not run, the carrier loop is not built | 95% | `make accuracy` |
+| Use case 2, noise only | 997 of 1,000 report no first path (99.7%) | 99% | `make accuracy` |
+| Use case 2, early energy | 993 of 1,000 raise the consistency flag (99.3%) | 99% | `make accuracy` |
+| Use case 3 | not run | use case 1 at 3 dB more SNR | `make accuracy` |
+| CIR taps against floating point | worst 5.35 sigma over 1,955 packets, bound 6 sigma | bound of `doc/accuracy.rst` | `make accuracy` |
+| Noise estimate on white noise | mean 0.7284 m against the expected 0.7216 m ± 0.0117, KS 0.029 | KS under 0.062 | `make accuracy` |
+| Mutation check | 26 of 30 rows killed, m02 and m17 proved equivalent by `eqy` under stated input constraints, m13 and m14 waived as dead reset values | every row killed or proved, at most two waived | `make mutants` |
+
+Synthesis with the OpenROAD flow on ASAP7 at the slow corner (2,003 ps), each
+unit on its own (`make synth SYN_DESIGN=cuwb_<unit>`). Slack is from the
+synthesized netlist before placement, with ideal clocks and no wires. No
+layout (`make pnr`) has been run.
+
+| Unit | Cells | Area (um2) | Flops | Worst setup slack (ps) |
+|---|---|---|---|---|
+| cuwb_fe | 63,695 | 9,924 | 4,921 | 123 |
+| cuwb_acq | 450,205 | 62,045 | 69,793 | 364 |
+| cuwb_sfd | 39,040 | 7,540 | 5,572 | 318 |
+| cuwb_sts_feed | 5,602 | 761 | 864 | 260 |
+| cuwb_sts_corr | 220,215 | 27,424 | 28,121 | 773 |
+| cuwb_seg_comb | 89,039 | 13,814 | 10,868 | 388 |
+| cuwb_fp | 81,371 | 9,820 | 7,292 | 346 |
+| cuwb_csr | 12,336 | 1,646 | 1,829 | 610 |
+
+The units add up to 961,503 cells, 132,974 um2 and 129,260 flops. `cuwb_sts_corr`
+and `cuwb_seg_comb` were synthesized with hierarchy kept, the others flat. A
+whole-block run of this revision (`make synth`) was started but had not
+finished when these figures were recorded, so no whole-block figure is given.
+
+## Known issues
+
+One list of what fails, what misses its target and what is not built yet.
+Each line names the reason. A failing top-level case is listed as
+``- Test case `name`: reason``, and `make test-top` then reports it without
+failing.
+
+- Use case 1 misses its target at 0 ppm: 83.25% within 0.3 ns against 95%
+  (`make accuracy`). Most misses are late: at 15 dB only one tap of a first
+  path that falls between taps reaches the default threshold, and the
+  two-tap run rule (`RUN_LEN` 2) rejects it. The threshold and run rule are
+  to be revisited, which is one attempt of the two allowed.
+- The frequency sweep, the frequency estimate over the strongest lags, the
+  alias check between bins, the carrier loop and the NCO control of
+  `cuwb_acq` are not built. The receiver works only when `NCO_START` is
+  within a fraction of a bin of the true offset, the aligner never moves,
+  and the offset part of use case 1 and all of use case 3 have not been run.
+  Design review findings 3, 4, 6, 10 and 13 are open for that reason.
+- `RES_FREQ` is captured at confirmation and reads zero. It must be captured
+  at the SFD match once the estimate exists.
+- The timestamp's aligner terms are built in `cuwb_fp` but have never been
+  exercised, because the aligner does not move. Their sign in the first-path
+  chapter (mean fraction minus the RMARKER fraction) is the opposite of the
+  architecture plan's wording and has not been checked against a channel
+  with an offset.
+- In Verilator the list of the 8 strongest lags inside `cuwb_acq` ends with
+  all entries equal to one lag, which points at the per-entry shifts in its
+  loop. The list is not used at any port yet.
+- The interferer notch has fixed parameters and no register fields, its
+  detection is not visible to firmware, and no top-level case has an
+  interferer or saturation bursts.
+- With an odd STS window an inserted chip also drops the second sample of
+  the chip before it (`doc/units/sts_corr.rst`).
+- Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
+  accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
+  (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). Synthesis
+  shows positive slack before placement, and `cuwb_fe` has the least, 123 ps.
+- No layout (`make pnr`) and no gate-level simulation of the netlist have
+  been run.
+- Coverage collection and SymbiYosys proofs are not set up, and there is no
+  `make coverage` or `make formal`.
+- `.ci/run` takes about 40 minutes against the 10-minute aim, mostly the
+  mutation rows that run the whole top-level suite.
+- The preamble search assumes a code with ideal periodic autocorrelation, as
+  the standard ternary codes have. The testbench uses ±1 m-sequences.
+- Two mutation rows are waived (m13, m14). Both change a reset value that
+  the polarity feed overwrites before its first read, so they are equivalent,
+  but a whole-unit `eqy` proof did not finish in the time given to it. The
+  proof of m02 holds only while the acquisition sends no NCO control, and must
+  be revisited when the carrier loop lands. The rows were last run one by one
+  during development, and m04 and m23 were killed by cases added after the
+  full run, so the figure above awaits the complete run of `.ci/run`.
+- `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
+  unit testbenches repeat their scoreboard and random-number classes.
