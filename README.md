@@ -90,7 +90,7 @@ in the known issues.
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | Top-level cases | 47 cases and the register header check pass, every result register and CIR word bit-exact against the model | all pass | `make test-top` |
-| Unit testbenches | acq 1,907,441, sts_corr 553,371, fp 415,296 checks, none failed | all pass | `make test-unit` |
+| Unit testbenches | acq 1,907,441, sts_corr 835,131, fp 415,296 checks, none failed | all pass | `make test-unit` |
 | First-path error, top-level cases | worst 0.14 ns inside the window, 0.27 ns with the path on tap 255 | 0.3 ns | `make test-top` |
 | Result latency | worst 825 cycles (four segments, `WIN_PRE` 0) | 1,024 cycles | `make test-top`, `make accuracy` |
 | Use case 1, ranging at 0 ppm | 1,665 of 2,000 within 0.3 ns (83.25%); 942 packets through the RTL, 1,058 through the model | 95% | `make accuracy` (**miss**) |
