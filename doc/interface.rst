@@ -523,8 +523,9 @@ Limits
 * Preamble length against offset. The acquisition needs at most 16 blocks to
   confirm at 40 ppm with 7 frequency bins and about 10 qualified blocks for
   the carrier loop, so a packet needs at least 256 preamble symbols at 40 ppm.
-  With ``NCO_START`` set to the known offset within half a bin, 64 symbols
-  suffice.
+  The frequency sweep and the carrier loop are not built in this revision,
+  so the offset must be removed by ``NCO_START``. The top-level cases run at
+  zero offset with preambles of 32 to 64 symbols.
 * The STS window may start up to 511 samples before the STS offset. The STS
   units see the sample stream delayed by 320 cycles, so an STS offset of zero
   is served.
