@@ -119,9 +119,14 @@ layout (`make pnr`) has been run.
 | cuwb_csr | 12,336 | 1,646 | 1,829 | 610 |
 
 The units add up to 961,503 cells, 132,974 um2 and 129,260 flops. `cuwb_sts_corr`
-and `cuwb_seg_comb` were synthesized with hierarchy kept, the others flat. A
-whole-block run of this revision (`make synth`) was started but had not
-finished when these figures were recorded, so no whole-block figure is given.
+and `cuwb_seg_comb` were synthesized with hierarchy kept, the others flat.
+
+The whole block, synthesized flat (`make synth`), has 890,798 cells,
+124,003 um2 and 125,845 sequential cells, with a worst setup slack of +367 ps
+(in `cuwb_sfd`) and a worst hold slack of +13 ps at the slow corner before
+placement. Both this run and the unit runs were made on the RTL before the
+last change to `cuwb_fp_eval` (interpolation of a first path on tap 0), which
+adds one flag and no arithmetic.
 
 ## Known issues
 
