@@ -100,7 +100,7 @@ in the known issues.
 | Use case 3 | not run | use case 1 at 3 dB more SNR | `make accuracy` |
 | CIR taps against floating point | worst 5.35 sigma over 1,955 packets, bound 6 sigma | bound of `doc/accuracy.rst` | `make accuracy` |
 | Noise estimate on white noise | mean 0.7284 m against the expected 0.7216 m ± 0.0117, KS 0.029 | KS under 0.062 | `make accuracy` |
-| Mutation check | 26 of 30 rows killed, m02 and m17 proved equivalent by `eqy` under stated input constraints, m13 and m14 waived as dead reset values | every row killed or proved, at most two waived | `make mutants` |
+| Mutation check | 26 of 30 rows killed in one complete run of `.ci/run`, m02 and m17 proved equivalent by `eqy` under stated input constraints, m13 and m14 waived as dead reset values | every row killed or proved, at most two waived | `make mutants` |
 
 Synthesis with the OpenROAD flow on ASAP7 at the slow corner (2,003 ps), each
 unit on its own (`make synth SYN_DESIGN=cuwb_<unit>`). Slack is from the
@@ -169,16 +169,14 @@ failing.
   been run.
 - Coverage collection and SymbiYosys proofs are not set up, and there is no
   `make coverage` or `make formal`.
-- `.ci/run` takes about 40 minutes against the 10-minute aim, mostly the
-  mutation rows that run the whole top-level suite.
+- `.ci/run` took 32 minutes on 8 cores against the 10-minute aim, mostly the
+  mutation rows that run the whole top-level suite and the two proofs.
 - The preamble search assumes a code with ideal periodic autocorrelation, as
   the standard ternary codes have. The testbench uses ±1 m-sequences.
 - Two mutation rows are waived (m13, m14). Both change a reset value that
   the polarity feed overwrites before its first read, so they are equivalent,
   but a whole-unit `eqy` proof did not finish in the time given to it. The
   proof of m02 holds only while the acquisition sends no NCO control, and must
-  be revisited when the carrier loop lands. The rows were last run one by one
-  during development, and m04 and m23 were killed by cases added after the
-  full run, so the figure above awaits the complete run of `.ci/run`.
+  be revisited when the carrier loop lands.
 - `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
   unit testbenches repeat their scoreboard and random-number classes.
