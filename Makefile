@@ -78,3 +78,31 @@ synth: tools
 	    CORNER_NAME=$$corner DESIGN_NAME=$(SYN_DESIGN) UNITS="$(SYN_UNITS)" \
 	    sta -no_init -exit syn/report.tcl 2>&1 | grep -v '^Warning' | tee -a $(BUILD)/syn/$(SYN_DESIGN).txt; \
 	done
+
+# layout on ASAP7 with the stock flow, one unit at a time because a route of
+# 40,000 cells takes about 12 GB
+PNR_UNITS ?= cuwb_sts_feed cuwb_csr cuwb_sfd
+PNR_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-pnr
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0
+
+.PHONY: pnr pnr-report
+pnr: tools
+	@for unit in $(PNR_UNITS); do \
+	  mkdir -p $(PNR_WORK)/$$unit; \
+	  echo "pnr: $$unit, log in $(PNR_WORK)/$$unit/flow.log"; \
+	  TMPDIR=/tmp $(call PNR_FLOW,$$unit) > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "pnr: $$unit flow failed"; \
+	done
+	$(MAKE) --no-print-directory pnr-report
+
+# every corner of the routed design, then one table over the units
+pnr-report:
+	@for unit in $(PNR_UNITS); do \
+	  res=$(PNR_WORK)/$$unit/results/asap7/cuwb/base; \
+	  [ -f $$res/6_final.odb ] || continue; \
+	  WC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=WC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  BC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=BC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  ODB=$$res/6_final.odb SDC=$$res/6_final.sdc SPEF=$$res/6_final.spef \
+	    openroad -no_init -exit syn/pnr_check.tcl > $(PNR_WORK)/$$unit/check.txt 2>&1 || true; \
+	done
+	python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)

@@ -9,9 +9,7 @@ set out_min 50
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 set_clock_uncertainty 20 [get_clocks $clk_name]
 
-# data pins only; the reset is unbuffered before placement and timed from there on
 set data_in [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port_name]]
-set data_in [lsearch -inline -all -not -exact $data_in [get_ports i_rst_n]]
 set_input_delay -max $in_max -clock $clk_name $data_in
 set_input_delay -min $in_min -clock $clk_name $data_in
 set_output_delay -max $out_max -clock $clk_name [all_outputs]

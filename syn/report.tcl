@@ -6,6 +6,9 @@ read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
+# the reset is one unbuffered net until placement, so its paths are left to the layout
+set_false_path -from [get_ports i_rst_n]
+
 set flops [all_registers -cells]
 puts "corner: $::env(CORNER_NAME)"
 puts "sequential cells: [llength $flops]"

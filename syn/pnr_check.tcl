@@ -1,0 +1,32 @@
+# routed nets, then setup and hold at each corner of the routed design
+read_db $::env(ODB)
+
+# a signal net with two or more pins and no wire is unrouted
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts "unrouted nets: $unrouted"
+
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIBS) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_sdc $::env(SDC)
+read_spef $::env(SPEF)
+set_propagated_clock [all_clocks]
+
+foreach corner {WC BC} {
+  puts "corner $corner setup"
+  report_checks -path_delay max -scenes $corner -format slack_only -digits 1
+  puts "corner $corner hold"
+  report_checks -path_delay min -scenes $corner -format slack_only -digits 1
+}

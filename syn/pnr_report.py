@@ -1,0 +1,79 @@
+#!/usr/bin/env python3
+"""Print one layout row per unit from the flow's reports; fail on anything missing or unparsed."""
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def fail(unit, what):
+    print(f"{unit}: {what}")
+    return None
+
+
+def unit_row(work, unit):
+    base = work / unit
+    logs = base / "logs/asap7/cuwb/base"
+    stat = base / "reports/asap7/cuwb/base/synth_stat.txt"
+    check = base / "check.txt"
+    for path in (logs / "6_report.json", logs / "5_2_route.json", stat, check):
+        if not path.is_file():
+            return fail(unit, f"missing {path.name}")
+
+    cells = re.findall(r"Number of cells:?\s+(\d+)", stat.read_text())
+    if not cells:
+        return fail(unit, "no cell count in synth_stat.txt")
+    finish = json.loads((logs / "6_report.json").read_text())
+    route = json.loads((logs / "5_2_route.json").read_text())
+    text = check.read_text()
+    unrouted = re.search(r"^unrouted nets: (\d+)$", text, re.M)
+    slack = {}
+    for corner in ("WC", "BC"):
+        for kind in ("setup", "hold"):
+            found = re.search(rf"^corner {corner} {kind}\n.*?^core_clock\s+(-?[\d.]+)$", text, re.M | re.S)
+            if not found:
+                return fail(unit, f"no {corner} {kind} slack in check.txt")
+            slack[corner, kind] = float(found.group(1))
+    try:
+        row = {
+            "unit": unit,
+            "cells": int(cells[-1]),
+            "area": finish["finish__design__instance__area__stdcell"],
+            "util": finish["finish__design__instance__utilization"],
+            "drc": route["detailedroute__route__drc_errors"],
+            "unrouted": int(unrouted.group(1)) if unrouted else None,
+            "slack": slack,
+        }
+    except KeyError as missing:
+        return fail(unit, f"no {missing} in the flow metrics")
+    if row["unrouted"] is None:
+        return fail(unit, "no unrouted-net count in check.txt")
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    ok = True
+    print("| Unit | Cells | Area (um2) | Util | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |")
+    print("|---|---|---|---|---|---|---|---|---|---|")
+    for unit in args.units:
+        row = unit_row(args.work, unit)
+        if row is None:
+            ok = False
+            continue
+        s = row["slack"]
+        print(f"| {unit} | {row['cells']:,} | {row['area']:,.0f} | {row['util']:.2f} | {s['WC', 'setup']:.1f} | "
+              f"{s['WC', 'hold']:.1f} | {s['BC', 'setup']:.1f} | {s['BC', 'hold']:.1f} | {row['drc']} | {row['unrouted']} |")
+        clean = row["drc"] == 0 and row["unrouted"] == 0 and min(s.values()) >= 0
+        ok = ok and clean
+    print("pnr: all units routed and timed clean" if ok else "pnr: FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
