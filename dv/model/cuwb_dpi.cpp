@@ -202,6 +202,12 @@ int cuwb_model_acq_lag(int lag, int field) {
   return int(field == 0 ? b.cir[lag].re : b.cir[lag].im);
 }
 
+int cuwb_model_acq_strong(int rank) {
+  const BlockResult& b = unit().block;
+  if (rank < 0 || rank >= int(b.strong_lag.size())) return -1;
+  return b.strong_lag[rank];
+}
+
 long long cuwb_model_acq_result(int field) {
   const BlockResult& b = unit().block;
   const Acq& acq = unit().acq;

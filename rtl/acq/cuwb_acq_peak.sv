@@ -9,7 +9,8 @@ module cuwb_acq_peak
     localparam int WIN_HALF = 3,
     localparam int WIN_LEN = 2 * WIN_HALF + 1,
     localparam int REPLAY = 2 * WIN_HALF,
-    localparam int STEP_W = 5
+    localparam int STEP_W = 5,
+    localparam int STRONG_W = $clog2(ACQ_STRONG)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,11 +61,23 @@ module cuwb_acq_peak
   logic shifted_r;
   logic [LAG_W-1:0] centre_r;
 
+  // The list waits for the frequency estimate, so nothing reads the lag and
+  // value of its last entry yet.
   pow_t [ACQ_STRONG-1:0] strong_pow_r;
+  // verilator lint_off UNUSEDSIGNAL
   logic [ACQ_STRONG-1:0][LAG_W-1:0] strong_lag_r;
   blk_cplx_t [ACQ_STRONG-1:0] strong_val_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ACQ_STRONG-1:0] strong_used_r;
-  logic [ACQ_STRONG-1:0] ahead;
+  logic [ACQ_STRONG-1:0] beats;
+  logic insert_hit;
+  logic [STRONG_W-1:0] insert_pos;
+  logic [ACQ_STRONG-1:0] take_new;
+  logic [ACQ_STRONG-1:0] take_above;
+  logic [ACQ_STRONG-1:0] used_above;
+  pow_t [ACQ_STRONG-1:0] pow_above;
+  logic [ACQ_STRONG-1:0][LAG_W-1:0] lag_above;
+  blk_cplx_t [ACQ_STRONG-1:0] val_above;
 
   logic [LAG_W-1:0] off_count;
   logic [SUM_W-1:0] off_sum;
@@ -181,41 +194,68 @@ module cuwb_acq_peak
     end
   end
 
-  // strongest lags, strictly greater power moves ahead
+  // strongest lags
   always_comb begin
     for (int i = 0; i < ACQ_STRONG; i++) begin
-      ahead[i] = i_first || !strong_used_r[i] || (i_pow > strong_pow_r[i]);
+      beats[i] = !strong_used_r[i] || (i_pow > strong_pow_r[i]);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_kill) begin
-      strong_used_r <= '0;
-    end else if (i_valid) begin
-      for (int i = 0; i < ACQ_STRONG; i++) begin
-        if (i_first) begin
-          strong_used_r[i] <= (i == 0);
-        end else if (ahead[i] && i > 0 && ahead[i-1]) begin
-          strong_used_r[i] <= strong_used_r[i-1];
-        end else if (ahead[i]) begin
-          strong_used_r[i] <= 1'b1;
-        end
+  // A lag goes ahead of the first entry it strictly beats. Lags arrive in
+  // ascending order, so an equal power stays behind and ties keep the lower lag.
+  always_comb begin
+    insert_hit = 1'b0;
+    insert_pos = '0;
+    for (int i = ACQ_STRONG - 1; i >= 0; i--) begin
+      if (beats[i]) begin
+        insert_hit = 1'b1;
+        insert_pos = STRONG_W'(i);
       end
     end
+    if (i_first) begin
+      insert_hit = 1'b1;
+      insert_pos = '0;
+    end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      for (int i = 0; i < ACQ_STRONG; i++) begin
-        if (ahead[i] && i > 0 && ahead[i-1]) begin
-          strong_pow_r[i] <= strong_pow_r[i-1];
-          strong_lag_r[i] <= strong_lag_r[i-1];
-          strong_val_r[i] <= strong_val_r[i-1];
-        end else if (ahead[i]) begin
-          strong_pow_r[i] <= i_pow;
-          strong_lag_r[i] <= i_lag;
-          strong_val_r[i] <= i_val;
-        end
+  for (genvar i = 0; i < ACQ_STRONG; i++) begin : g_strong
+    assign take_new[i] = i_valid && insert_hit && (insert_pos == STRONG_W'(i));
+
+    if (i == 0) begin : g_head
+      assign take_above[i] = 1'b0;
+      assign used_above[i] = 1'b0;
+      assign pow_above[i]  = '0;
+      assign lag_above[i]  = '0;
+      assign val_above[i]  = '0;
+    end else begin : g_tail
+      assign take_above[i] = i_valid && insert_hit && (insert_pos < STRONG_W'(i));
+      assign used_above[i] = strong_used_r[i-1];
+      assign pow_above[i]  = strong_pow_r[i-1];
+      assign lag_above[i]  = strong_lag_r[i-1];
+      assign val_above[i]  = strong_val_r[i-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_kill) begin
+        strong_used_r[i] <= 1'b0;
+      end else if (i_valid && i_first && i > 0) begin
+        strong_used_r[i] <= 1'b0;
+      end else if (take_new[i]) begin
+        strong_used_r[i] <= 1'b1;
+      end else if (take_above[i]) begin
+        strong_used_r[i] <= used_above[i];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (take_new[i]) begin
+        strong_pow_r[i] <= i_pow;
+        strong_lag_r[i] <= i_lag;
+        strong_val_r[i] <= i_val;
+      end else if (take_above[i]) begin
+        strong_pow_r[i] <= pow_above[i];
+        strong_lag_r[i] <= lag_above[i];
+        strong_val_r[i] <= val_above[i];
       end
     end
   end
@@ -275,10 +315,39 @@ module cuwb_acq_peak
   property p_first_lag_zero;
     @(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_first) |-> (i_lag == '0);
   endproperty
+  property p_insert_on_lag;
+    @(posedge i_clk) disable iff (!i_rst_n) (|take_new) |-> i_valid;
+  endproperty
+  property p_one_insert;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(take_new);
+  endproperty
   a_no_lag_while_finishing :
   assert property (p_no_lag_while_finishing);
   a_first_lag_zero :
   assert property (p_first_lag_zero);
+  a_insert_on_lag :
+  assert property (p_insert_on_lag);
+  a_one_insert :
+  assert property (p_one_insert);
+
+  // list stays filled from the top and ordered by power
+  for (genvar i = 1; i < ACQ_STRONG; i++) begin : g_strong_check
+    property p_used_from_top;
+      @(posedge i_clk) disable iff (!i_rst_n) strong_used_r[i] |-> strong_used_r[i-1];
+    endproperty
+    property p_power_order;
+      @(posedge i_clk) disable iff (!i_rst_n) strong_used_r[i] |-> (strong_pow_r[i] <= strong_pow_r[i-1]);
+    endproperty
+    property p_beats_suffix;
+      @(posedge i_clk) disable iff (!i_rst_n) (i_valid && beats[i-1]) |-> beats[i];
+    endproperty
+    a_used_from_top :
+    assert property (p_used_from_top);
+    a_power_order :
+    assert property (p_power_order);
+    a_beats_suffix :
+    assert property (p_beats_suffix);
+  end
 `endif
 
 endmodule

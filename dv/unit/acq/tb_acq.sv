@@ -16,6 +16,12 @@ interface acq_if (
   nco_ctrl_t nco;
   blk_t      blk;
   acq_evt_t  evt;
+
+  // strongest-lag list inside the unit, sampled for its check
+  logic [ACQ_STRONG-1:0]                     strong_used;
+  logic [ACQ_STRONG-1:0][2*(BLK_W-1):0]      strong_pow;
+  logic [ACQ_STRONG-1:0][LAG_W-1:0]          strong_lag;
+  blk_cplx_t [ACQ_STRONG-1:0]                strong_val;
 endinterface
 
 package tb_acq_pkg;
@@ -31,6 +37,7 @@ package tb_acq_pkg;
   import "DPI-C" function int cuwb_model_acq_block(input int block, input int evaluate);
   import "DPI-C" function int cuwb_model_acq_lag(input int lag, input int field);
   import "DPI-C" function longint cuwb_model_acq_result(input int field);
+  import "DPI-C" function int cuwb_model_acq_strong(input int rank);
 
   localparam int REG_PRE_CFG = 'h040;
   localparam int REG_ACQ_CFG = 'h044;
@@ -203,6 +210,13 @@ package tb_acq_pkg;
     int im;
   } symbol_t;
 
+  typedef struct {
+    int block;
+    int lag[ACQ_STRONG];
+    int re[ACQ_STRONG];
+    int im[ACQ_STRONG];
+  } strong_t;
+
   class acq_env;
     virtual acq_if vif;
     scoreboard sb;
@@ -221,6 +235,7 @@ package tb_acq_pkg;
     int event_lag[int];
     int event_grid[int];
     symbol_t symbol_due[int];
+    strong_t strong_due[int];
 
     int unsigned stream_chip;
     int held_lag;
@@ -230,6 +245,7 @@ package tb_acq_pkg;
     int false_dets;
     int qualified_blocks;
     int beats;
+    int strong_lists;
 
     function new(virtual acq_if vif, scoreboard sb);
       this.vif = vif;
@@ -336,6 +352,16 @@ package tb_acq_pkg;
         expected_blk[first_lag + (l / 64) * period + l % 64] = beat;
         expected_beats.push_back(beat);
       end
+      begin
+        strong_t list;
+        list.block = block;
+        for (int k = 0; k < ACQ_STRONG; k++) begin
+          list.lag[k] = cuwb_model_acq_strong(k);
+          list.re[k] = cuwb_model_acq_lag(list.lag[k], 0);
+          list.im[k] = cuwb_model_acq_lag(list.lag[k], 1);
+        end
+        strong_due[outcome_cycle(start)] = list;
+      end
       if (outcome == OUT_CONFIRM || outcome == OUT_FALSE || outcome == OUT_FALSE_CANDIDATE) begin
         int at = outcome_cycle(start);
         expected_event[at] = outcome;
@@ -386,6 +412,7 @@ package tb_acq_pkg;
       event_lag.delete();
       event_grid.delete();
       symbol_due.delete();
+      strong_due.delete();
       expected_blk_start.delete();
       foreach (blk_start_at[k]) expected_blk_start[base_cycle + blk_start_at[k]] = 1;
       held_lag = 0;
@@ -395,6 +422,7 @@ package tb_acq_pkg;
       false_dets = 0;
       qualified_blocks = 0;
       beats = 0;
+      strong_lists = 0;
 
       for (int t = 0; t < base_cycle + cycles; t++) begin
         int s = t - base_cycle;
@@ -586,6 +614,24 @@ package tb_acq_pkg;
                      $sformatf("lag %0d grid %0d, expected %0d %0d", evt.lag, evt.grid, held_lag, held_grid));
           sb.check(evt.freq == '0 && vif.nco == '0, "nco control or frequency not zero");
 
+          // strongest lags of the block against the model, in rank order
+          if (!stopped && strong_due.exists(t)) begin
+            strong_t want = strong_due[t];
+            for (int k = 0; k < ACQ_STRONG; k++) begin
+              longint re = want.re[k];
+              longint im = want.im[k];
+              longint power = re * re + im * im;
+              sb.check(vif.strong_used[k] && int'(vif.strong_lag[k]) == want.lag[k] &&
+                           longint'(vif.strong_pow[k]) == power && int'(vif.strong_val[k].re) == want.re[k] &&
+                           int'(vif.strong_val[k].im) == want.im[k],
+                       $sformatf("strong list: block %0d rank %0d used %0d lag %0d power %0d (%0d,%0d), model lag %0d power %0d (%0d,%0d)",
+                                 want.block, k, vif.strong_used[k], vif.strong_lag[k], vif.strong_pow[k],
+                                 int'(vif.strong_val[k].re), int'(vif.strong_val[k].im), want.lag[k], power,
+                                 want.re[k], want.im[k]));
+            end
+            strong_lists++;
+          end
+
           // idle
           idle_known = 1'b1;
           if (stopped) idle_expected = 1;
@@ -622,6 +668,11 @@ module tb_acq;
   always #5 clk = ~clk;
 
   acq_if bus (.clk(clk));
+
+  assign bus.strong_used = dut.u_peak.strong_used_r;
+  assign bus.strong_pow  = dut.u_peak.strong_pow_r;
+  assign bus.strong_lag  = dut.u_peak.strong_lag_r;
+  assign bus.strong_val  = dut.u_peak.strong_val_r;
 
   cuwb_acq dut (
     .i_clk    (clk),
@@ -677,9 +728,9 @@ module tb_acq;
     int before_failed = sb.failed;
     sb.test = name;
     env.run(pkt, seed);
-    $display("%-16s L %0d D %0d: %0d blocks, %0d lags, %0d confirms, %0d false, %0d qualified: %0d checks, %0d failed",
-             name, pkt.code_len, pkt.spread, env.blocks_seen, env.beats, env.confirms, env.false_dets,
-             env.qualified_blocks, sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
+    $display("%-16s L %0d D %0d: %0d blocks, %0d lags, %0d lists, %0d confirms, %0d false, %0d qualified: %0d checks, %0d failed",
+             name, pkt.code_len, pkt.spread, env.blocks_seen, env.beats, env.strong_lists, env.confirms,
+             env.false_dets, env.qualified_blocks, sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
   endtask
 
   initial begin
@@ -714,6 +765,23 @@ module tb_acq;
     pkt.lag_tol = 6;
     pkt.search_timeouts = 1'b1;
     run("noise_only", seed + 3, pkt);
+
+    // equal powers in the strongest-lag list: silence, then a noiseless preamble
+    pkt = make(seed + 15, 1);
+    pkt.amplitude = 0.0;
+    pkt.echo = 0.0;
+    pkt.sigma = 0.0;
+    pkt.blocks = 4;
+    run("silent", seed + 15, pkt);
+    pkt = make(seed + 16, 3);
+    pkt.pre_start = 0;
+    pkt.amplitude = 40.0;
+    pkt.phase = 0.0;
+    pkt.echo = 0.0;
+    pkt.sigma = 0.0;
+    pkt.drop_permille = 0;
+    pkt.insert_permille = 0;
+    run("noiseless", seed + 16, pkt);
 
     // preamble starting inside a block, with drops and inserts
     pkt = make(seed + 4, 2);

@@ -153,9 +153,6 @@ failing.
   chapter (mean fraction minus the RMARKER fraction) is the opposite of the
   architecture plan's wording and has not been checked against a channel
   with an offset.
-- In Verilator the list of the 8 strongest lags inside `cuwb_acq` ends with
-  all entries equal to one lag, which points at the per-entry shifts in its
-  loop. The list is not used at any port yet.
 - The interferer notch has fixed parameters and no register fields, its
   detection is not visible to firmware, and no top-level case has an
   interferer or saturation bursts.
