@@ -39,6 +39,8 @@ module cuwb_acq_fold
   logic [BANKS-1:0] wr_load;
   logic [BANKS-1:0][ROW_W-1:0] wr_row;
   entry_t [BANKS-1:0] wr_sample;
+  entry_t [BANKS-1:0] fold_old;
+  entry_t [BANKS-1:0] fold_new;
 
   // row of each bank for a run of 64 entries from a start entry
   function automatic logic [ROW_W-1:0] run_row(input logic [ENTRY_W-1:0] start,
@@ -73,39 +75,43 @@ module cuwb_acq_fold
     end
   end
 
+  // read-modify-write of one fold position, shared by both buffers
+  always_comb begin
+    for (int k = 0; k < BANKS; k++) begin
+      logic signed [FOLD_W-1:0] re;
+      logic signed [FOLD_W-1:0] im;
+      re = wr_sample[k][2*FOLD_W-1:FOLD_W];
+      im = wr_sample[k][FOLD_W-1:0];
+      if (!wr_load[k]) begin
+        re = re + fold_old[k][2*FOLD_W-1:FOLD_W];
+        im = im + fold_old[k][FOLD_W-1:0];
+      end
+      fold_new[k] = {re, im};
+    end
+  end
+
+  assign fold_old = bank_rd[i_wr_buf];
+
+  // the fold buffer reads and writes the fold row, the other one serves the correlator
   for (genvar f = 0; f < 2; f++) begin : g_buf
+    logic fold_side;
+    logic mirror;
+
+    assign fold_side = (i_wr_buf == 1'(f));
+    assign mirror = !fold_side && i_mir_en && (i_mir_buf == 1'(f));
+
     for (genvar k = 0; k < BANKS; k++) begin : g_bank
-      logic fold_side;
-      logic [ROW_W-1:0] row;
-      entry_t old_value;
-      entry_t new_value;
-      entry_t store[ROWS];
-
-      assign fold_side = (i_wr_buf == 1'(f));
-      assign row = fold_side ? wr_row[k] : rd_row[k];
-      assign old_value = store[row];
-      assign bank_rd[f][k] = old_value;
-
-      // read-modify-write of one fold position
-      always_comb begin
-        logic signed [FOLD_W-1:0] re;
-        logic signed [FOLD_W-1:0] im;
-        re = wr_sample[k][2*FOLD_W-1:FOLD_W];
-        im = wr_sample[k][FOLD_W-1:0];
-        if (!wr_load[k]) begin
-          re = re + old_value[2*FOLD_W-1:FOLD_W];
-          im = im + old_value[FOLD_W-1:0];
-        end
-        new_value = {re, im};
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (fold_side && wr_hit[k]) begin
-          store[row] <= new_value;
-        end else if (!fold_side && i_mir_en && (i_mir_buf == 1'(f))) begin
-          store[mir_row[k]] <= i_mir_data[k];
-        end
-      end
+      cuwb_regfile_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(2 * FOLD_W)
+      ) u_bank (
+          .i_clk    (i_clk),
+          .i_wr_en  (fold_side ? wr_hit[k] : mirror),
+          .i_wr_addr(fold_side ? wr_row[k] : mir_row[k]),
+          .i_wr_data(fold_side ? fold_new[k] : i_mir_data[k]),
+          .i_rd_addr(fold_side ? wr_row[k] : rd_row[k]),
+          .o_rd_data(bank_rd[f][k])
+      );
     end
   end
 
