@@ -129,14 +129,17 @@ In hardware a pulse of slot start ``b`` meets chip ``c`` in lane
 ``k = floor((c - b)/8)``, entry ``i = (c - b) mod 8``, and adds the pair
 ``(x[2*c - q], x[2*c + 1 - q])`` to taps ``2*(c - b)`` and ``2*(c - b) + 1``
 for ``c - b`` from 0 to 127. With ``q = 1`` the pair is the previous ``s1``
-and the current ``s0``, and the previous ``s1`` counts as zero unless the
-previous valid chip was ``c - 1``. A drop (valid low) leaves the lanes
-unchanged. After an insert the lanes follow the chip index, so the skipped
-chip contributes nothing and the lane entry of the skipped position is not
-touched. Note that with ``q = 1`` an insert that skips chip ``c`` also loses
-``s1`` of chip ``c - 1``, because that sample belongs to the pair of chip
-``c``. In the sum above, ``x[2*c - 1]`` is therefore zero for ``q = 1``
-whenever chip ``c`` does not appear, even if chip ``c - 1`` did.
+and the current ``s0``, and the previous ``s1`` counts as zero unless chip
+``c - 1`` appeared. A drop (valid low) leaves the lanes unchanged. After an
+insert the lanes follow the chip index, so the samples of the skipped chip
+contribute nothing.
+
+With ``q = 1`` the pair of a skipped chip ``c`` still holds ``x[2*c - 1]``,
+the ``s1`` of chip ``c - 1``, which did appear. The even-tap lanes add it to
+tap ``2*(c - b)`` in the cycle of chip ``c + 1``, one entry behind the
+odd-tap lanes, and skip the zero ``s1`` of chip ``c``. The sum above
+therefore holds exactly as written for both parities, and a sample is zero
+only when its own chip does not appear.
 
 Every accumulator entry has a written bit. The bits of both banks are cleared
 at ``arm`` and ``abort``, and those of one bank when it is released. An entry
@@ -156,7 +159,9 @@ The slot holding a pulse with ``last`` leaves lane 15 in the first valid cycle
 whose chip is at or past ``b + 128``. ``o_bank.ready`` is high for one cycle,
 3 cycles after the cycle in which ``i_smp`` carries that chip, with ``bank``
 and ``seg`` of that pulse and ``last_seg`` set when ``seg`` equals
-``SEG_COUNT - 1``. Every write of the bank has completed by then. The bank stays handed
+``SEG_COUNT - 1``. When ``q = 1`` and an insert skipped chip ``b + 127``, the
+``s1`` of chip ``b + 126`` is written one cycle later, and ``o_bank.ready``
+comes 4 cycles after instead. Every write of the bank has completed by then. The bank stays handed
 until ``i_bank_rel.release_bank`` names it. At the end of that cycle its
 written bits are cleared, and it may be written from the next cycle on. An
 assertion checks that no lane writes a handed bank. With segments of at least

@@ -72,14 +72,24 @@ module cuwb_sts_corr
   slot_t slot_in;
   slot_t pending_nxt;
   logic adjacent;
+  logic skipped;
+  logic [ENTRY_W-1:0] even_entry;
   smp_cplx_t pair[2];
 
   logic lane_en_r;
   logic [ENTRY_W-1:0] entry_r;
+  logic [ENTRY_W-1:0] even_entry_r;
+  logic even_back_r;
+  slot_t ring_out_r;
+  slot_t even_slot[SLOTS];
   smp_cplx_t pair_r[2];
 
   handoff_t handoff;
+  logic handoff_late;
   handoff_t handoff_r;
+  logic handoff_late_r;
+  handoff_t hold_r;
+  handoff_t settle;
   handoff_t ready_r;
   logic [1:0] handed_r;
   logic [1:0] last_bank_r;
@@ -152,17 +162,27 @@ module cuwb_sts_corr
     handoff.bank     = ring_r[SLOTS-1].seg[0];
     handoff.seg      = ring_r[SLOTS-1].seg;
     handoff.last_seg = ring_r[SLOTS-1].seg == i_cfg.seg_count_m1;
+    handoff_late     = skipped && (pos == '0);
   end
 
   // sample pair, odd windows take the previous s1
   always_comb begin
     adjacent = prev_seen_r && (in_chip_r - prev_chip_r == ENTRY_W'(1));
+    skipped = parity && step && prev_seen_r && (in_chip_r - prev_chip_r == ENTRY_W'(2));
+    even_entry = pos;
     if (parity) begin
-      pair[0] = adjacent ? prev_s1_r : '0;
+      pair[0] = (adjacent || skipped) ? prev_s1_r : '0;
       pair[1] = in_s0_r;
     end else begin
       pair[0] = in_s0_r;
       pair[1] = in_s1_r;
+    end
+
+    // After an insert with an odd window the even lanes add the previous s1
+    // at the skipped chip, one entry back, because s1 of the skipped chip
+    // itself is zero. If that entry is 7 the slot has already moved on.
+    if (skipped) begin
+      even_entry = pos - 1'b1;
     end
   end
 
@@ -172,12 +192,14 @@ module cuwb_sts_corr
       pending_r <= '0;
       ring_r    <= '{default: '0};
       lane_en_r <= 1'b0;
+      ring_out_r <= '0;
     end else begin
       if (set_grid) begin
         grid_r <= 1'b1;
       end
       pending_r <= pending_nxt;
       if (open_slot) begin
+        ring_out_r <= ring_r[SLOTS-1];
         ring_r[0] <= slot_in;
         for (int slot = 1; slot < SLOTS; slot++) begin
           ring_r[slot] <= ring_r[slot-1];
@@ -216,8 +238,23 @@ module cuwb_sts_corr
       prev_chip_r <= in_chip_r;
       prev_s1_r   <= in_s1_r;
     end
-    entry_r <= pos;
-    pair_r  <= pair;
+    entry_r      <= pos;
+    even_entry_r <= even_entry;
+    even_back_r  <= skipped && (pos == '0);
+    pair_r       <= pair;
+  end
+
+  // slot seen by the even lanes, one step back when the skipped chip closed a slot
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!even_back_r) begin
+        even_slot[slot] = ring_r[slot];
+      end else if (slot == SLOTS - 1) begin
+        even_slot[slot] = ring_out_r;
+      end else begin
+        even_slot[slot] = ring_r[slot+1];
+      end
+    end
   end
 
   // lane s*16 + k owns taps 16k + 2i + s
@@ -225,15 +262,25 @@ module cuwb_sts_corr
     localparam int SLOT = lane % SLOTS;
     localparam int SIDE = lane / SLOTS;
 
+    logic lane_valid;
+    logic lane_bank;
+    logic lane_pol;
+    logic [ENTRY_W-1:0] lane_entry;
+
+    assign lane_valid = (SIDE == 0) ? even_slot[SLOT].valid : ring_r[SLOT].valid;
+    assign lane_bank  = (SIDE == 0) ? even_slot[SLOT].seg[0] : ring_r[SLOT].seg[0];
+    assign lane_pol   = (SIDE == 0) ? even_slot[SLOT].pol : ring_r[SLOT].pol;
+    assign lane_entry = (SIDE == 0) ? even_entry_r : entry_r;
+
     cuwb_sts_corr_lane u_lane (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_clear  (clear),
         .i_release(release_bank),
-        .i_en     (lane_en_r && ring_r[SLOT].valid),
-        .i_bank   (ring_r[SLOT].seg[0]),
-        .i_pol    (ring_r[SLOT].pol),
-        .i_entry  (entry_r),
+        .i_en     (lane_en_r && lane_valid),
+        .i_bank   (lane_bank),
+        .i_pol    (lane_pol),
+        .i_entry  (lane_entry),
         .i_smp    (pair_r[SIDE]),
         .o_acc    (lane_acc[lane]),
         .o_written(lane_written[lane]),
@@ -242,16 +289,23 @@ module cuwb_sts_corr
     );
   end
 
-  // hand-off, timed after the last lane write
+  // Hand-off, timed after the last lane write. A late hand-off waits one more
+  // cycle for the even-lane write of the skipped chip.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      handoff_r <= '0;
-      ready_r   <= '0;
+      handoff_r      <= '0;
+      handoff_late_r <= 1'b0;
+      hold_r         <= '0;
+      ready_r        <= '0;
     end else begin
-      handoff_r <= handoff;
-      ready_r   <= handoff_r;
+      handoff_r      <= handoff;
+      handoff_late_r <= handoff_late;
+      hold_r         <= handoff_late_r ? handoff_r : '0;
+      ready_r        <= settle;
     end
   end
+
+  assign settle = hold_r.valid ? hold_r : (handoff_late_r ? '0 : handoff_r);
 
   always_comb begin
     release_bank = '0;
@@ -269,9 +323,9 @@ module cuwb_sts_corr
         if (release_bank[bank]) begin
           handed_r[bank]    <= 1'b0;
           last_bank_r[bank] <= 1'b0;
-        end else if (handoff_r.valid && (handoff_r.bank == 1'(bank))) begin
+        end else if (settle.valid && (settle.bank == 1'(bank))) begin
           handed_r[bank]    <= 1'b1;
-          last_bank_r[bank] <= handoff_r.last_seg;
+          last_bank_r[bank] <= settle.last_seg;
         end
       end
     end
@@ -380,10 +434,22 @@ module cuwb_sts_corr
   assert property (p_release_handed);
 
   property p_handoff_free;
-    @(posedge i_clk) disable iff (!i_rst_n || clear) handoff_r.valid |-> !handed_r[handoff_r.bank];
+    @(posedge i_clk) disable iff (!i_rst_n || clear) settle.valid |-> !handed_r[settle.bank];
   endproperty
   a_handoff_free :
   assert property (p_handoff_free);
+
+  property p_late_handoff_alone;
+    @(posedge i_clk) disable iff (!i_rst_n || clear) hold_r.valid |-> !handoff_r.valid;
+  endproperty
+  a_late_handoff_alone :
+  assert property (p_late_handoff_alone);
+
+  property p_ready_pulse;
+    @(posedge i_clk) disable iff (!i_rst_n || clear) ready_r.valid |=> !ready_r.valid;
+  endproperty
+  a_ready_pulse :
+  assert property (p_ready_pulse);
 
   property p_abort_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_ctrl.abort |=> o_idle;

@@ -96,9 +96,16 @@ package tb_sts_corr_pkg;
     int arm_pulse = 0;
     int stop_after_last = -1;
     bit stop_by_reset = 1'b0;
+    bit skip_chip[int unsigned];
 
     function int unsigned gap_chips();
       return 8 * gap;
+    endfunction
+
+    // start chip b of pulse n of segment g, so that W' = 2*b - odd
+    function int unsigned window_chip(int unsigned g, int unsigned n);
+      int unsigned w = win_base + 2 * (g * (SEG_CHIPS + gap_chips()) + 8 * n);
+      return (w + 1) / 2;
     endfunction
   endclass
 
@@ -201,6 +208,7 @@ package tb_sts_corr_pkg;
       stream_im1.delete();
       for (int t = 0; t < cycles; t++) begin
         bit valid = !random.chance(int'(pkt.drop_rate));
+        if (valid && last_valid >= 0 && pkt.skip_chip.exists(chip)) chip++;
         if (valid && last_valid >= 0) begin
           int unsigned offset = chip - (pkt.win_base >> 1);
           int rate = int'(pkt.insert_rate);
@@ -612,6 +620,21 @@ module tb_sts_corr;
     pkt.head_insert_rate = 1500;
     pkt.drop_rate = 200;
     run("head_insert_even", seed + 4, pkt);
+
+    // Single inserts with an odd window, one at every chip position of a
+    // window, then one that skips the last chip of a segment before its hand-off.
+    pkt = make(seed + 17);
+    pkt.seg_count = 2;
+    pkt.gap = 3;
+    pkt.win_base = 603;
+    pkt.start_chip = 0;
+    pkt.drop_rate = 0;
+    pkt.insert_rate = 0;
+    pkt.head_insert_rate = 0;
+    for (int j = 0; j < 8; j++) pkt.skip_chip[pkt.window_chip(0, 40 + 3 * j) + 9 * j] = 1'b1;
+    pkt.skip_chip[pkt.window_chip(0, SEG_PULSES - 1) + 127] = 1'b1;
+    pkt.skip_chip[pkt.window_chip(1, 100) + 7] = 1'b1;
+    run("insert_odd", seed + 17, pkt);
 
     // window base already passed when the stream starts
     pkt = make(seed + 5);
