@@ -129,6 +129,13 @@ consecutive positions modulo ``N`` are 64 consecutive entries. The mirror is
 not written by the fold. It is copied in one cycle at the start of each pass,
 through the rotator of the correlator.
 
+Every bank of each buffer is placed behind the register-file wrapper
+``cuwb_regfile_1r1w`` (flops with one write port and a combinational read).
+The buffer being folded reads and rewrites one row per bank in a cycle, and
+one adder per bank, shared by the two buffers, forms the new value. The other
+buffer serves the correlator reads and the mirror copy. Writes are held off
+while ``i_rst_n`` is low.
+
 Correlator
 ----------
 

@@ -95,10 +95,14 @@ module cuwb_acq_fold
   // the fold buffer reads and writes the fold row, the other one serves the correlator
   for (genvar f = 0; f < 2; f++) begin : g_buf
     logic fold_side;
+    logic fold_write;
     logic mirror;
 
+    // Writes are held off in reset, because the enables come from registers
+    // that only take their reset value at the first clock edge.
     assign fold_side = (i_wr_buf == 1'(f));
-    assign mirror = !fold_side && i_mir_en && (i_mir_buf == 1'(f));
+    assign fold_write = i_rst_n && fold_side;
+    assign mirror = i_rst_n && !fold_side && i_mir_en && (i_mir_buf == 1'(f));
 
     for (genvar k = 0; k < BANKS; k++) begin : g_bank
       cuwb_regfile_1r1w #(
@@ -106,7 +110,7 @@ module cuwb_acq_fold
           .WIDTH(2 * FOLD_W)
       ) u_bank (
           .i_clk    (i_clk),
-          .i_wr_en  (fold_side ? wr_hit[k] : mirror),
+          .i_wr_en  (fold_write ? wr_hit[k] : mirror),
           .i_wr_addr(fold_side ? wr_row[k] : mir_row[k]),
           .i_wr_data(fold_side ? fold_new[k] : i_mir_data[k]),
           .i_rd_addr(fold_side ? wr_row[k] : rd_row[k]),
