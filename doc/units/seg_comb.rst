@@ -12,6 +12,12 @@ that adds the last segment streams the tap powers of the coherent sum to
 ``cuwb_fp``, or the non-coherent sum when any segment failed the test, and
 the packet result follows.
 
+The sequencer in ``cuwb_seg_comb`` issues the bank reads as tokens that travel
+with the data, and owns the combined CIR memory, the stream and the result.
+The products, sums, strongest taps, phase and reliability are in
+``cuwb_seg_comb_dp``, and the token stages are defined in
+``cuwb_seg_comb_pkg``.
+
 All arithmetic is on two's complement integers, ``>>>`` is an arithmetic shift
 right (floor), and sums are exact unless stated otherwise.
 
@@ -226,7 +232,7 @@ its last read. For the last of several segments ``o_res.done`` is therefore
 high in cycle ``r + 310``, and for a single segment in cycle ``r + 272``.
 Together with the 3 cycles of the bank hand-off in ``cuwb_sts_corr``, the
 combining is complete 313 cycles after the stream delivered the chip that ends
-the last window, within the budget of about 340 cycles for bank drain, last
+the last window (314 when an insert skipped the last chip of an odd window), within the budget of about 340 cycles for bank drain, last
 combine and stream. The reliability test of a segment is complete before its
 tap reads start, so it adds no latency.
 
