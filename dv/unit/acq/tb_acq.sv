@@ -26,6 +26,7 @@ endinterface
 
 package tb_acq_pkg;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
@@ -54,64 +55,6 @@ package tb_acq_pkg;
 
   // symbol value after the last element sample reaches the stream, as cuwb_sfd delivers it
   localparam int SYM_DELAY = 4;
-
-  class rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
-      if (state == 0) state = 1;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(next() % unsigned'(hi - lo + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return (next() % 1000) < unsigned'(10 * percent);
-    endfunction
-
-    function bit chance_permille(int permille);
-      return (next() % 1000) < unsigned'(permille);
-    endfunction
-
-    function real uniform();
-      return (real'(next()) + 1.0) / 4294967297.0;
-    endfunction
-
-    function real gauss();
-      return (uniform() + uniform() + uniform() + uniform() - 2.0) * 1.732;
-    endfunction
-  endclass
-
-  class scoreboard;
-    int passed;
-    int failed;
-    string test;
-    string last_test;
-    int shown[string];
-    longint cycle;
-
-    function void check(bit ok, string what);
-      string kind = what.substr(0, 8);
-      if (ok) begin
-        passed++;
-      end else begin
-        failed++;
-        if (test != last_test) shown.delete();
-        last_test = test;
-        if (!shown.exists(kind)) shown[kind] = 0;
-        if (shown[kind]++ < 6) $display("MISMATCH %s cycle %0d: %s", test, cycle, what);
-      end
-    endfunction
-  endclass
 
   class acq_packet;
     int code_len = 31;
@@ -154,7 +97,7 @@ package tb_acq_pkg;
 
     function void random_code(rng random, int zero_percent);
       foreach (code[e]) code[e] = 0;
-      for (int e = 0; e < code_len; e++) code[e] = random.chance(zero_percent) ? 0 : (random.chance(50) ? 1 : 3);
+      for (int e = 0; e < code_len; e++) code[e] = random.chance_permille(10 * zero_percent) ? 0 : (random.chance_permille(500) ? 1 : 3);
       code[0] = 1;
     endfunction
 
@@ -503,10 +446,10 @@ package tb_acq_pkg;
           end
           if (sym_next >= 0 && stream[s].valid &&
               stream[s].chip >= unsigned'(sym_next / 2 + pkt.spread * (pkt.code_len - 1))) begin
-            if (!random.chance(pkt.miss_percent)) begin
+            if (!random.chance_permille(10 * pkt.miss_percent)) begin
               symbol_t value;
               real magnitude = 2000.0 + 20000.0 * random.uniform();
-              real angle = 0.6 + 0.3 * random.gauss() + (random.chance(pkt.flip_percent) ? 3.14159 : 0.0);
+              real angle = 0.6 + 0.3 * random.gauss() + (random.chance_permille(10 * pkt.flip_percent) ? 3.14159 : 0.0);
               value.start = sym_next % (1 << SIDX_W);
               value.re = int'(magnitude * $cos(angle));
               value.im = int'(magnitude * $sin(angle));
@@ -662,6 +605,7 @@ endpackage
 
 module tb_acq;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
   import tb_acq_pkg::*;
 
   logic clk = 1'b0;
@@ -688,14 +632,12 @@ module tb_acq;
   );
 
   scoreboard sb;
-  acq_env env;
+  watchdog dog;
 
-  initial begin
-    repeat (2_000_000) @(posedge clk);
-    sb.check(1'b0, "watchdog: suite did not finish in 2,000,000 cycles");
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
-    $fatal(1, "acq unit test hung");
+  always @(posedge clk) begin
+    if (dog != null) dog.tick();
   end
+  acq_env env;
 
   // short symbol lengths, L and D
   int shapes[6][2] = '{'{31, 4}, '{64, 1}, '{31, 3}, '{32, 2}, '{127, 1}, '{40, 2}};
@@ -706,17 +648,17 @@ module tb_acq;
     pkt.code_len = shapes[shape][0];
     pkt.spread = shapes[shape][1];
     pkt.random_code(random, random.range(0, 25));
-    pkt.det_factor = random.chance(60) ? 'h80 : random.range('h20, 'hFF);
-    pkt.lag_tol = random.chance(60) ? 2 : random.range(0, 6);
-    pkt.pre_start = random.chance(50) ? 0 : random.range(0, 3 * pkt.b());
+    pkt.det_factor = random.chance_permille(600) ? 'h80 : random.range('h20, 'hFF);
+    pkt.lag_tol = random.chance_permille(600) ? 2 : random.range(0, 6);
+    pkt.pre_start = random.chance_permille(500) ? 0 : random.range(0, 3 * pkt.b());
     pkt.delay = random.range(0, pkt.n() - 1);
     pkt.amplitude = 10.0 + 60.0 * random.uniform();
     pkt.phase = 6.2832 * random.uniform();
-    pkt.echo = random.chance(30) ? pkt.amplitude * (0.5 + 0.5 * random.uniform()) : 0.0;
+    pkt.echo = random.chance_permille(300) ? pkt.amplitude * (0.5 + 0.5 * random.uniform()) : 0.0;
     pkt.echo_lag = random.range(1, 40);
     pkt.sigma = 10.0 + 60.0 * random.uniform();
-    pkt.drop_permille = random.chance(50) ? 0 : random.range(0, 8);
-    pkt.insert_permille = random.chance(50) ? 0 : random.range(0, 8);
+    pkt.drop_permille = random.chance_permille(500) ? 0 : random.range(0, 8);
+    pkt.insert_permille = random.chance_permille(500) ? 0 : random.range(0, 8);
     pkt.blocks = random.range(8, 12);
     pkt.sfd_after = random.range(1, 3);
     pkt.arm_at = random.range(0, 6);
@@ -739,6 +681,7 @@ module tb_acq;
     int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     sb = new();
+    dog = new(sb, "acq unit test", 2_000_000);
     env = new(bus, sb);
     bus.cfg = '0;
     env.reset_dut(4);
@@ -862,7 +805,7 @@ module tb_acq;
       run($sformatf("random_%0d", k), seed + 100 + k, pkt);
     end
 
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    sb.summary();
     if (sb.failed != 0 || sb.passed == 0) $fatal(1, "acq unit test failed");
     $finish;
   end

@@ -21,6 +21,7 @@ endinterface
 
 package tb_sts_corr_pkg;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
@@ -35,47 +36,6 @@ package tb_sts_corr_pkg;
   localparam int REG_STS_CFG = 'h054;
   localparam int SEG_CHIPS = 8192;
   localparam int SEG_PULSES = SEG_CHIPS / PULSE_SPACING;
-
-  class rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
-      if (state == 0) state = 1;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(next() % unsigned'(hi - lo + 1));
-    endfunction
-
-    // chance in parts per 10,000
-    function bit chance(int ppm10k);
-      return (next() % 10000) < unsigned'(ppm10k);
-    endfunction
-  endclass
-
-  class scoreboard;
-    int passed;
-    int failed;
-    string test;
-    longint cycle;
-
-    function void check(bit ok, string what);
-      if (ok) begin
-        passed++;
-      end else begin
-        failed++;
-        if (failed <= 40) $display("MISMATCH %s cycle %0d: %s", test, cycle, what);
-      end
-    endfunction
-  endclass
 
   // packet geometry, stream irregularities and the cycle of an abort or reset
   class corr_packet;
@@ -189,7 +149,7 @@ package tb_sts_corr_pkg;
     endfunction
 
     function int sample(corr_packet pkt);
-      if (pkt.full_scale != 0 && random.chance(3000)) return random.chance(5000) ? SMP_LIMIT : -SMP_LIMIT;
+      if (pkt.full_scale != 0 && random.chance_per_10000(3000)) return random.chance_per_10000(5000) ? SMP_LIMIT : -SMP_LIMIT;
       return random.range(-SMP_LIMIT, SMP_LIMIT);
     endfunction
 
@@ -207,13 +167,13 @@ package tb_sts_corr_pkg;
       stream_re1.delete();
       stream_im1.delete();
       for (int t = 0; t < cycles; t++) begin
-        bit valid = !random.chance(int'(pkt.drop_rate));
+        bit valid = !random.chance_per_10000(int'(pkt.drop_rate));
         if (valid && last_valid >= 0 && pkt.skip_chip.exists(chip)) chip++;
         if (valid && last_valid >= 0) begin
           int unsigned offset = chip - (pkt.win_base >> 1);
           int rate = int'(pkt.insert_rate);
           if (chip >= (pkt.win_base >> 1) && offset % (SEG_CHIPS + pkt.gap_chips()) < 200) rate += int'(pkt.head_insert_rate);
-          if (chip < last_due + 64 && random.chance(rate)) chip++;
+          if (chip < last_due + 64 && random.chance_per_10000(rate)) chip++;
         end
         stream_valid.push_back(valid);
         stream_chip.push_back(valid ? chip : held_chip);
@@ -291,7 +251,7 @@ package tb_sts_corr_pkg;
             seg_first_done[seg] = 1'b1;
             any_delivered = 1'b1;
             extra_pending = next_pulse + 1 < total_pulses && due_chip(pkt, next_pulse + 1) == due + 8 &&
-                            (random.chance(pkt.extra_rate) ||
+                            (random.chance_per_10000(pkt.extra_rate) ||
                              pkt.extra_rate > 0 && (next_pulse + 1) % SEG_PULSES == SEG_PULSES - 1);
           end
           next_pulse++;
@@ -313,7 +273,7 @@ package tb_sts_corr_pkg;
       end
       pipe_en[0] = 1'b0;
       if (handed.size() == 0) begin
-        if (random.chance(500)) begin
+        if (random.chance_per_10000(500)) begin
           rd.en = 1'b1;
           rd.bank = random.next() % 2 == 1;
           rd.tap = TAP_W'(random.next());
@@ -326,7 +286,7 @@ package tb_sts_corr_pkg;
         release_wait = random.range(3, 60);
       end
       if (read_order.size() > 0) begin
-        if (random.chance(7000)) begin
+        if (random.chance_per_10000(7000)) begin
           int tap = read_order.pop_front();
           rd.en = 1'b1;
           rd.bank = handed[0].bank[0];
@@ -365,7 +325,7 @@ package tb_sts_corr_pkg;
 
     // Runs one packet from reset release to the release of its last bank.
     task automatic run_packet(corr_packet pkt, int watchdog);
-      int arm_cycle = pkt.arm_at >= 0 ? pkt.arm_at : random.chance(3000) ? 0 : random.range(1, 12);
+      int arm_cycle = pkt.arm_at >= 0 ? pkt.arm_at : random.chance_per_10000(3000) ? 0 : random.range(1, 12);
       int cycles = arm_cycle + int'(pkt.start_chip) + int'(pkt.win_base) +
                    int'(pkt.seg_count) * (SEG_CHIPS + int'(pkt.gap_chips())) + 4000;
       bit armed = 1'b0;
@@ -509,6 +469,7 @@ endpackage
 
 module tb_sts_corr;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
   import tb_sts_corr_pkg::*;
 
   logic clk = 1'b0;
@@ -531,14 +492,12 @@ module tb_sts_corr;
   );
 
   scoreboard sb;
-  corr_env env;
+  watchdog dog;
 
-  initial begin
-    repeat (2_000_000) @(posedge clk);
-    sb.check(1'b0, "watchdog: suite did not finish in 2,000,000 cycles");
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
-    $fatal(1, "sts_corr unit test hung");
+  always @(posedge clk) begin
+    if (dog != null) dog.tick();
   end
+  corr_env env;
 
   task automatic run(string name, int unsigned seed, corr_packet pkt, bit keep_state = 1'b0);
     int before_passed = sb.passed;
@@ -571,7 +530,7 @@ module tb_sts_corr;
     pkt.start_chip = random.range(0, 600);
     pkt.drop_rate = random.range(0, 60);
     pkt.insert_rate = random.range(0, 60);
-    pkt.head_insert_rate = random.chance(5000) ? random.range(100, 1500) : 0;
+    pkt.head_insert_rate = random.chance_per_10000(5000) ? random.range(100, 1500) : 0;
     pkt.full_scale = random.next() % 2;
     return pkt;
   endfunction
@@ -582,6 +541,7 @@ module tb_sts_corr;
     int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     sb = new();
+    dog = new(sb, "sts_corr unit test", 2_000_000);
     env = new(bus, sb, seed);
     bus.rst_n = 1'b0;
     env.clear_inputs();
@@ -725,7 +685,7 @@ module tb_sts_corr;
       run($sformatf("random_%0d", k), seed + 20 + k, pkt);
     end
 
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    sb.summary();
     if (sb.failed != 0 || sb.passed == 0) $fatal(1, "sts_corr unit test failed");
     $finish;
   end
