@@ -161,10 +161,16 @@ failing.
   the chip before a skipped chip is counted, and the hand-off comes one cycle
   later when chip `b + 127` is skipped). The directed case `insert_odd` and
   every case with an odd window and inserts differ from the model there.
+  Until then the mutation rows m15 to m18 are killed by those mismatches and
+  show nothing, and the `eqy` proof of m17 has not been rerun on the new
+  hand-off stage.
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). Synthesis
   shows positive slack before placement, and `cuwb_fe` has the least, 123 ps.
+- The strongest-lag list and the peak search of `cuwb_acq_peak` compare
+  39-bit powers in one stage, past the rule of one 24-bit add per stage.
+  The list has not been synthesized since it was rebuilt.
 - No layout (`make pnr`) and no gate-level simulation of the netlist have
   been run.
 - Coverage collection and SymbiYosys proofs are not set up, and there is no
@@ -178,5 +184,6 @@ failing.
   but a whole-unit `eqy` proof did not finish in the time given to it. The
   proof of m02 holds only while the acquisition sends no NCO control, and must
   be revisited when the carrier loop lands.
-- `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
-  unit testbenches repeat their scoreboard and random-number classes.
+- `scripts/mutants.py` is about 1,100 lines, long for a script, and
+  `dv/unit/fp/tb_fp.sv` still repeats the scoreboard, random-number and
+  watchdog code of `dv/unit/common/cuwb_unit_pkg.sv`.
