@@ -162,8 +162,8 @@ failing.
   later when chip `b + 127` is skipped). The directed case `insert_odd` and
   every case with an odd window and inserts differ from the model there.
   Until then the mutation rows m15 to m18 are killed by those mismatches and
-  show nothing, and the `eqy` proof of m17 has not been rerun on the new
-  hand-off stage.
+  show nothing. The `eqy` proof of m17 passes on the new hand-off stage when
+  run by hand as `scripts/mutants.py` runs it (827 s).
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). Synthesis
