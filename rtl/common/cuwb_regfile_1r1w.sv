@@ -11,9 +11,8 @@ module cuwb_regfile_1r1w #(
   output logic [WIDTH-1:0]  o_rd_data
 );
 
-  // Flops with a combinational read. The read returns the stored word in the
-  // same cycle and never the word being written, so a read-modify-write closes
-  // in one cycle.
+  // The read is combinational and returns the word stored before any write of
+  // the same cycle, which lets a read-modify-write close in one cycle.
   logic [WIDTH-1:0] mem [DEPTH];
 
   always_ff @(posedge i_clk) begin
