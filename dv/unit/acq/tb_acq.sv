@@ -16,10 +16,17 @@ interface acq_if (
   nco_ctrl_t nco;
   blk_t      blk;
   acq_evt_t  evt;
+
+  // strongest-lag list inside the unit, sampled for its check
+  logic [ACQ_STRONG-1:0]                     strong_used;
+  logic [ACQ_STRONG-1:0][2*(BLK_W-1):0]      strong_pow;
+  logic [ACQ_STRONG-1:0][LAG_W-1:0]          strong_lag;
+  blk_cplx_t [ACQ_STRONG-1:0]                strong_val;
 endinterface
 
 package tb_acq_pkg;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
@@ -31,6 +38,7 @@ package tb_acq_pkg;
   import "DPI-C" function int cuwb_model_acq_block(input int block, input int evaluate);
   import "DPI-C" function int cuwb_model_acq_lag(input int lag, input int field);
   import "DPI-C" function longint cuwb_model_acq_result(input int field);
+  import "DPI-C" function int cuwb_model_acq_strong(input int rank);
 
   localparam int REG_PRE_CFG = 'h040;
   localparam int REG_ACQ_CFG = 'h044;
@@ -47,64 +55,6 @@ package tb_acq_pkg;
 
   // symbol value after the last element sample reaches the stream, as cuwb_sfd delivers it
   localparam int SYM_DELAY = 4;
-
-  class rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
-      if (state == 0) state = 1;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(next() % unsigned'(hi - lo + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return (next() % 1000) < unsigned'(10 * percent);
-    endfunction
-
-    function bit chance_permille(int permille);
-      return (next() % 1000) < unsigned'(permille);
-    endfunction
-
-    function real uniform();
-      return (real'(next()) + 1.0) / 4294967297.0;
-    endfunction
-
-    function real gauss();
-      return (uniform() + uniform() + uniform() + uniform() - 2.0) * 1.732;
-    endfunction
-  endclass
-
-  class scoreboard;
-    int passed;
-    int failed;
-    string test;
-    string last_test;
-    int shown[string];
-    longint cycle;
-
-    function void check(bit ok, string what);
-      string kind = what.substr(0, 8);
-      if (ok) begin
-        passed++;
-      end else begin
-        failed++;
-        if (test != last_test) shown.delete();
-        last_test = test;
-        if (!shown.exists(kind)) shown[kind] = 0;
-        if (shown[kind]++ < 6) $display("MISMATCH %s cycle %0d: %s", test, cycle, what);
-      end
-    endfunction
-  endclass
 
   class acq_packet;
     int code_len = 31;
@@ -147,7 +97,7 @@ package tb_acq_pkg;
 
     function void random_code(rng random, int zero_percent);
       foreach (code[e]) code[e] = 0;
-      for (int e = 0; e < code_len; e++) code[e] = random.chance(zero_percent) ? 0 : (random.chance(50) ? 1 : 3);
+      for (int e = 0; e < code_len; e++) code[e] = random.chance_permille(10 * zero_percent) ? 0 : (random.chance_permille(500) ? 1 : 3);
       code[0] = 1;
     endfunction
 
@@ -203,6 +153,13 @@ package tb_acq_pkg;
     int im;
   } symbol_t;
 
+  typedef struct {
+    int block;
+    int lag[ACQ_STRONG];
+    int re[ACQ_STRONG];
+    int im[ACQ_STRONG];
+  } strong_t;
+
   class acq_env;
     virtual acq_if vif;
     scoreboard sb;
@@ -221,6 +178,7 @@ package tb_acq_pkg;
     int event_lag[int];
     int event_grid[int];
     symbol_t symbol_due[int];
+    strong_t strong_due[int];
 
     int unsigned stream_chip;
     int held_lag;
@@ -230,6 +188,7 @@ package tb_acq_pkg;
     int false_dets;
     int qualified_blocks;
     int beats;
+    int strong_lists;
 
     function new(virtual acq_if vif, scoreboard sb);
       this.vif = vif;
@@ -336,6 +295,16 @@ package tb_acq_pkg;
         expected_blk[first_lag + (l / 64) * period + l % 64] = beat;
         expected_beats.push_back(beat);
       end
+      begin
+        strong_t list;
+        list.block = block;
+        for (int k = 0; k < ACQ_STRONG; k++) begin
+          list.lag[k] = cuwb_model_acq_strong(k);
+          list.re[k] = cuwb_model_acq_lag(list.lag[k], 0);
+          list.im[k] = cuwb_model_acq_lag(list.lag[k], 1);
+        end
+        strong_due[outcome_cycle(start)] = list;
+      end
       if (outcome == OUT_CONFIRM || outcome == OUT_FALSE || outcome == OUT_FALSE_CANDIDATE) begin
         int at = outcome_cycle(start);
         expected_event[at] = outcome;
@@ -386,6 +355,7 @@ package tb_acq_pkg;
       event_lag.delete();
       event_grid.delete();
       symbol_due.delete();
+      strong_due.delete();
       expected_blk_start.delete();
       foreach (blk_start_at[k]) expected_blk_start[base_cycle + blk_start_at[k]] = 1;
       held_lag = 0;
@@ -395,6 +365,7 @@ package tb_acq_pkg;
       false_dets = 0;
       qualified_blocks = 0;
       beats = 0;
+      strong_lists = 0;
 
       for (int t = 0; t < base_cycle + cycles; t++) begin
         int s = t - base_cycle;
@@ -475,10 +446,10 @@ package tb_acq_pkg;
           end
           if (sym_next >= 0 && stream[s].valid &&
               stream[s].chip >= unsigned'(sym_next / 2 + pkt.spread * (pkt.code_len - 1))) begin
-            if (!random.chance(pkt.miss_percent)) begin
+            if (!random.chance_permille(10 * pkt.miss_percent)) begin
               symbol_t value;
               real magnitude = 2000.0 + 20000.0 * random.uniform();
-              real angle = 0.6 + 0.3 * random.gauss() + (random.chance(pkt.flip_percent) ? 3.14159 : 0.0);
+              real angle = 0.6 + 0.3 * random.gauss() + (random.chance_permille(10 * pkt.flip_percent) ? 3.14159 : 0.0);
               value.start = sym_next % (1 << SIDX_W);
               value.re = int'(magnitude * $cos(angle));
               value.im = int'(magnitude * $sin(angle));
@@ -586,6 +557,24 @@ package tb_acq_pkg;
                      $sformatf("lag %0d grid %0d, expected %0d %0d", evt.lag, evt.grid, held_lag, held_grid));
           sb.check(evt.freq == '0 && vif.nco == '0, "nco control or frequency not zero");
 
+          // strongest lags of the block against the model, in rank order
+          if (!stopped && strong_due.exists(t)) begin
+            strong_t want = strong_due[t];
+            for (int k = 0; k < ACQ_STRONG; k++) begin
+              longint re = want.re[k];
+              longint im = want.im[k];
+              longint power = re * re + im * im;
+              sb.check(vif.strong_used[k] && int'(vif.strong_lag[k]) == want.lag[k] &&
+                           longint'(vif.strong_pow[k]) == power && int'(vif.strong_val[k].re) == want.re[k] &&
+                           int'(vif.strong_val[k].im) == want.im[k],
+                       $sformatf("strong list: block %0d rank %0d used %0d lag %0d power %0d (%0d,%0d), model lag %0d power %0d (%0d,%0d)",
+                                 want.block, k, vif.strong_used[k], vif.strong_lag[k], vif.strong_pow[k],
+                                 int'(vif.strong_val[k].re), int'(vif.strong_val[k].im), want.lag[k], power,
+                                 want.re[k], want.im[k]));
+            end
+            strong_lists++;
+          end
+
           // idle
           idle_known = 1'b1;
           if (stopped) idle_expected = 1;
@@ -616,12 +605,18 @@ endpackage
 
 module tb_acq;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
   import tb_acq_pkg::*;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
   acq_if bus (.clk(clk));
+
+  assign bus.strong_used = dut.u_peak.strong_used_r;
+  assign bus.strong_pow  = dut.u_peak.strong_pow_r;
+  assign bus.strong_lag  = dut.u_peak.strong_lag_r;
+  assign bus.strong_val  = dut.u_peak.strong_val_r;
 
   cuwb_acq dut (
     .i_clk    (clk),
@@ -637,14 +632,12 @@ module tb_acq;
   );
 
   scoreboard sb;
-  acq_env env;
+  watchdog dog;
 
-  initial begin
-    repeat (2_000_000) @(posedge clk);
-    sb.check(1'b0, "watchdog: suite did not finish in 2,000,000 cycles");
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
-    $fatal(1, "acq unit test hung");
+  always @(posedge clk) begin
+    if (dog != null) dog.tick();
   end
+  acq_env env;
 
   // short symbol lengths, L and D
   int shapes[6][2] = '{'{31, 4}, '{64, 1}, '{31, 3}, '{32, 2}, '{127, 1}, '{40, 2}};
@@ -655,17 +648,17 @@ module tb_acq;
     pkt.code_len = shapes[shape][0];
     pkt.spread = shapes[shape][1];
     pkt.random_code(random, random.range(0, 25));
-    pkt.det_factor = random.chance(60) ? 'h80 : random.range('h20, 'hFF);
-    pkt.lag_tol = random.chance(60) ? 2 : random.range(0, 6);
-    pkt.pre_start = random.chance(50) ? 0 : random.range(0, 3 * pkt.b());
+    pkt.det_factor = random.chance_permille(600) ? 'h80 : random.range('h20, 'hFF);
+    pkt.lag_tol = random.chance_permille(600) ? 2 : random.range(0, 6);
+    pkt.pre_start = random.chance_permille(500) ? 0 : random.range(0, 3 * pkt.b());
     pkt.delay = random.range(0, pkt.n() - 1);
     pkt.amplitude = 10.0 + 60.0 * random.uniform();
     pkt.phase = 6.2832 * random.uniform();
-    pkt.echo = random.chance(30) ? pkt.amplitude * (0.5 + 0.5 * random.uniform()) : 0.0;
+    pkt.echo = random.chance_permille(300) ? pkt.amplitude * (0.5 + 0.5 * random.uniform()) : 0.0;
     pkt.echo_lag = random.range(1, 40);
     pkt.sigma = 10.0 + 60.0 * random.uniform();
-    pkt.drop_permille = random.chance(50) ? 0 : random.range(0, 8);
-    pkt.insert_permille = random.chance(50) ? 0 : random.range(0, 8);
+    pkt.drop_permille = random.chance_permille(500) ? 0 : random.range(0, 8);
+    pkt.insert_permille = random.chance_permille(500) ? 0 : random.range(0, 8);
     pkt.blocks = random.range(8, 12);
     pkt.sfd_after = random.range(1, 3);
     pkt.arm_at = random.range(0, 6);
@@ -677,9 +670,9 @@ module tb_acq;
     int before_failed = sb.failed;
     sb.test = name;
     env.run(pkt, seed);
-    $display("%-16s L %0d D %0d: %0d blocks, %0d lags, %0d confirms, %0d false, %0d qualified: %0d checks, %0d failed",
-             name, pkt.code_len, pkt.spread, env.blocks_seen, env.beats, env.confirms, env.false_dets,
-             env.qualified_blocks, sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
+    $display("%-16s L %0d D %0d: %0d blocks, %0d lags, %0d lists, %0d confirms, %0d false, %0d qualified: %0d checks, %0d failed",
+             name, pkt.code_len, pkt.spread, env.blocks_seen, env.beats, env.strong_lists, env.confirms,
+             env.false_dets, env.qualified_blocks, sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
   endtask
 
   initial begin
@@ -688,6 +681,7 @@ module tb_acq;
     int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     sb = new();
+    dog = new(sb, "acq unit test", 2_000_000);
     env = new(bus, sb);
     bus.cfg = '0;
     env.reset_dut(4);
@@ -714,6 +708,23 @@ module tb_acq;
     pkt.lag_tol = 6;
     pkt.search_timeouts = 1'b1;
     run("noise_only", seed + 3, pkt);
+
+    // equal powers in the strongest-lag list: silence, then a noiseless preamble
+    pkt = make(seed + 15, 1);
+    pkt.amplitude = 0.0;
+    pkt.echo = 0.0;
+    pkt.sigma = 0.0;
+    pkt.blocks = 4;
+    run("silent", seed + 15, pkt);
+    pkt = make(seed + 16, 3);
+    pkt.pre_start = 0;
+    pkt.amplitude = 40.0;
+    pkt.phase = 0.0;
+    pkt.echo = 0.0;
+    pkt.sigma = 0.0;
+    pkt.drop_permille = 0;
+    pkt.insert_permille = 0;
+    run("noiseless", seed + 16, pkt);
 
     // preamble starting inside a block, with drops and inserts
     pkt = make(seed + 4, 2);
@@ -794,7 +805,7 @@ module tb_acq;
       run($sformatf("random_%0d", k), seed + 100 + k, pkt);
     end
 
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    sb.summary();
     if (sb.failed != 0 || sb.passed == 0) $fatal(1, "acq unit test failed");
     $finish;
   end
