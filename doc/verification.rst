@@ -84,10 +84,171 @@ Mutation check
 ``make mutants`` applies each deliberate one-line bug of ``dv/mutants.csv`` to
 a copy of the RTL and runs the test named in its row (``doc/mutants.rst``).
 
+Formal proofs
+-------------
+
+``make formal`` runs every proof with SymbiYosys on the Yosys ``read_slang``
+front end and passes only when each one ends in PASS. A failed, undecided or
+unfinished proof fails the target, and so does a proof that runs longer than
+30 minutes. The front end takes no sequences, so every property is an
+immediate assertion over helper registers, placed in a wrapper or in a checker
+bound into the unit (``dv/formal``). The same properties are written as
+concurrent assertions in bound checkers that Verilator runs in the top-level
+testbench and in the unit testbenches of ``cuwb_acq``, ``cuwb_sts_corr`` and
+``cuwb_fp``. Every proof starts from reset for the base case, and the
+induction step starts from any state that satisfies the assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 18 18 22
+
+   * - Proof
+     - Unit
+     - Engine
+     - Method
+     - Result (``make formal``)
+   * - ``sts_feed_pol``
+     - ``cuwb_sts_feed``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved
+   * - ``sts_corr_lane``
+     - ``cuwb_sts_corr_lane``
+     - smtbmc, bitwuzla
+     - induction, depth 1
+     - proved
+   * - ``idle_fe``, ``idle_acq``, ``idle_sfd``, ``idle_sts_feed``, ``idle_sts_corr``, ``idle_seg_comb``, ``idle_pkt``
+     - each unit and ``cuwb_csr_pkt``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - RESULTS_IDLE
+   * - ``idle_fp``
+     - ``cuwb_fp``
+     - smtbmc, yices
+     - k-induction, depth 10
+     - proved
+
+Polarity order
+~~~~~~~~~~~~~~
+
+The wrapper ``cuwb_fv_sts_feed_pol`` proves that the feed gives every
+polarity of a packet to exactly one pulse, in stream order. A pulse index
+``j`` is chosen freely in the first cycle and held. Pushed words and consumed
+pulses are counted from ``arm``, and the bit ``j mod 32`` of pushed word
+``j / 32`` is recorded. Every other pushed bit is held at zero, so the marked
+bit is the only one in the packet that can be 1. The assertion is that pulse
+``k`` (delivered or late) carries the marked bit when ``k = j`` and zero
+otherwise. Because ``j`` is free, every pulse reads exactly its own bit, and
+none is read twice or skipped. The count of consumed pulses never reaches
+``NSEG*NP`` before the last one, ``done`` comes only after exactly that many
+(or in the cycle after an abort that met the last pulse), and no more than
+``NW`` words are pushed.
+
+``SEG_LEN`` is 1 to 3 and ``SEG_COUNT`` 1 to 4, both free and held, so a
+packet has up to 768 pulses and 24 words and the FIFO pointers wrap. The
+chip index of ``i_smp`` is free in every cycle, which covers whole-chip
+drops, inserts, late bases and arbitrary gaps. The stream handshake, TLAST,
+``match``, ``pre_fp`` and FLUSH are free, which covers underrun and early
+and late TLAST. ``arm`` and ``abort`` are free apart from the rules of
+``cuwb_csr_pkt``: never together, ``arm`` only while the feed is idle and
+either the stream is clean or FLUSH comes with it. The induction is made to
+hold at depth 4 by invariants that tie the FIFO count and pointers, the
+stored words, ``bit_r``, ``seg_r``, ``left_r`` and ``words_left_r`` to the
+two counters.
+
+Accumulator range
+~~~~~~~~~~~~~~~~~
+
+The wrapper ``cuwb_fv_sts_corr_lane`` proves that no entry of a correlator
+lane wraps. One bank and entry are chosen freely and held. A helper register
+grows by 511 with every add written into that entry and is cleared with it
+(``arm``, ``abort``, release of the bank). The inductive invariant is
+``|acc| <= 511 * n`` for both parts, where ``n`` is the number of adds since
+the entry was emptied, and the add in flight is bounded the same way.
+The proof assumes the following, each of which runs as an assertion in
+Verilator:
+
+* samples are within +-511 on both parts;
+* an entry takes at most 16,384 adds between releases, the pulses of the
+  longest segment;
+* a bank is not released in a cycle in which it is read or written.
+
+The largest reachable value is 511 x 16,384 = 8,372,224, below 2^23.
+Raising the pulse limit to 16,450 makes the proof fail at the overflow
+assertion, which shows that the bound is tight.
+
+The coherent and non-coherent sums of ``cuwb_seg_comb`` have not been
+proved. With four segments at this lane bound and a derotation of unit
+gain, the coherent sum stays below 4 x sqrt(2) x 8,372,224 (about 2^25.5,
+within 27 bits) and the non-coherent sum below 8 x 8,372,224^2 (about
+5.61 x 10^14, within 49 bits). The unit's own assertions (coherent and
+non-coherent no-overflow) check both in simulation only.
+
+Return to idle
+~~~~~~~~~~~~~~
+
+For every unit a checker bound into the unit sets a flag at reset and at the
+``abort`` pulse and clears it at ``arm``. While the flag is set the unit must
+show idle, so every unit is idle from the cycle after ``abort`` or reset
+until the next ``arm``. All inputs other than the control pulses are free.
+Some units also prove an output quiet over the same span, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Unit
+     - Idle signal
+     - Also quiet
+   * - ``cuwb_fe``
+     - ``o_evt.idle``
+     - ``o_agc_hold``
+   * - ``cuwb_acq``
+     - ``o_evt.idle``
+     -
+   * - ``cuwb_sfd``
+     - ``o_evt.idle``
+     - ``o_cir.valid``
+   * - ``cuwb_sts_feed``
+     - ``o_evt.idle``
+     - ``o_pulse.valid``
+   * - ``cuwb_sts_corr``
+     - ``o_idle``
+     - ``o_bank.ready`` and the slot grid
+   * - ``cuwb_seg_comb``
+     - ``o_res.idle``
+     -
+   * - ``cuwb_fp``
+     - ``o_res.idle``
+     - ``o_res.done`` and the open pass
+
+``cuwb_fp`` is proved under the assumption that no CIR pass starts (no tap
+with ``first``) while the flag is set. ``cuwb_sfd`` is proved to send no tap
+at all over that span, and ``cuwb_seg_comb`` is checked for it in simulation
+only. ``cuwb_csr_pkt`` is proved
+under the assumption that every unit keeps its idle flag as above, and
+``STATUS.BUSY`` is then low from the second cycle after the ``abort`` pulse,
+which is the third cycle after the command or event that caused it. It is
+low in the first cycle after reset. This is well within the 16 cycles that
+the interface allows.
+
+Port assertions
+~~~~~~~~~~~~~~~
+
+``cuwb_top`` asserts that the APB4 requester keeps PSEL, the address, the
+write flag, the data and the strobes stable from the setup cycle until
+PREADY, raises PENABLE only after a setup cycle and drops it after PREADY.
+It asserts that the AXI4-Stream source holds TVALID, TDATA and TLAST while
+TVALID is high and TREADY low, as long as a packet runs in the feed. Between
+packets the key unit may be reset and drop its beat, so the rule is not
+checked there. These two are rules for the testbench. It also asserts
+that ``o_sts_tready``, ``o_pready``, ``o_irq`` and ``o_agc_hold`` are low in
+reset and that ``o_sts_tready`` stays low until the first FLUSH after reset.
+
 Not yet run
 -----------
 
-Coverage collection, SymbiYosys proofs and the gate-level test of the
-synthesized netlist have not been set up. Offsets, the interferer notch in a
+Coverage collection and the gate-level test of the synthesized netlist have
+not been set up. Offsets, the interferer notch in a
 whole packet, saturation bursts and spoofed packets are not yet part of the
 top-level suite, because the frequency sweep and carrier loop are not built.

@@ -24,7 +24,7 @@ module cuwb_fv_idle (
     assume (!first_r || !i_rst_n);
     assume (!(i_arm && i_abort));
 
-    // units ahead are quiet too, so they start no pass
+    // units ahead start no pass while quiet
     assume (!quiet_r || !i_busy_in);
     if (!first_r && i_rst_n) begin
       assert (!quiet_r || i_idle);

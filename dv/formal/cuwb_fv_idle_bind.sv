@@ -5,7 +5,7 @@ bind cuwb_fe cuwb_fv_idle u_fv_idle (
     .i_arm     (i_ctrl.arm),
     .i_abort   (i_ctrl.abort),
     .i_idle    (o_evt.idle),
-    .i_busy_out(o_smp.valid || o_smp_sts.valid || o_agc_hold),
+    .i_busy_out(o_agc_hold || window_r),
     .i_busy_in (1'b0)
 );
 `endif
@@ -17,7 +17,7 @@ bind cuwb_acq cuwb_fv_idle u_fv_idle (
     .i_arm     (i_ctrl.arm),
     .i_abort   (i_ctrl.abort),
     .i_idle    (o_evt.idle),
-    .i_busy_out(o_blk.valid || o_nco.valid),
+    .i_busy_out(1'b0),
     .i_busy_in (1'b0)
 );
 `endif
@@ -65,7 +65,7 @@ bind cuwb_seg_comb cuwb_fv_idle u_fv_idle (
     .i_arm     (i_ctrl.arm),
     .i_abort   (i_ctrl.abort),
     .i_idle    (o_res.idle),
-    .i_busy_out(o_cir.valid),
+    .i_busy_out(1'b0),
     .i_busy_in (1'b0)
 );
 `endif
@@ -77,8 +77,8 @@ bind cuwb_fp cuwb_fv_idle u_fv_idle (
     .i_arm     (i_ctrl.arm),
     .i_abort   (i_ctrl.abort),
     .i_idle    (o_res.idle),
-    .i_busy_out(o_res.done),
-    .i_busy_in (i_pre_cir.valid || i_sts_cir.valid)
+    .i_busy_out(o_res.done || open_r),
+    .i_busy_in ((i_pre_cir.valid && i_pre_cir.first) || (i_sts_cir.valid && i_sts_cir.first))
 );
 `endif
 

@@ -10,15 +10,15 @@ pkt
 
 [options]
 mode prove
+fe: depth 4
+acq: depth 4
 sfd: depth 4
 sts_feed: depth 4
 sts_corr: depth 4
 seg_comb: depth 4
 pkt: depth 4
 
-# the sample, block and pass pipelines are longer than four cycles
-fe: depth 12
-acq: depth 8
+# the pass pipeline ahead of the evaluation is longer than four cycles
 fp: depth 10
 
 [engines]

@@ -10,6 +10,7 @@ UNIT_RTL_acq := -f rtl/acq/acq.f
 UNIT_RTL_sts_corr := -f rtl/sts_corr/cuwb_sts_corr.f
 UNIT_RTL_fp := -f rtl/fp/fp.f
 UNIT_COMMON := rtl/pkg/cuwb_pkg.sv rtl/common/cuwb_ram_1r1w.sv rtl/common/cuwb_ram_sp.sv
+UNIT_BIND = $(patsubst $(UNIT_ROOT)/%,%,$(wildcard $(UNIT_ROOT)/dv/formal/cuwb_sva_*.sv $(UNIT_ROOT)/dv/formal/cuwb_bind_$(1).sv))
 UNIT_MODEL_SRC := $(filter-out %main.cpp,$(wildcard $(UNIT_ROOT)/dv/model/*.cpp))
 UNIT_MODEL_HDR := $(wildcard $(UNIT_ROOT)/dv/model/*.h)
 UNIT_MODEL_OBJ := $(patsubst $(UNIT_ROOT)/dv/model/%.cpp,$(UNIT_BUILD)/model/%.o,$(UNIT_MODEL_SRC))
@@ -37,10 +38,10 @@ $(UNIT_MODEL_LIB): $(UNIT_MODEL_OBJ)
 
 define UNIT_RULES
 $(call UNIT_BIN,$(1)): $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/*) $(wildcard $(UNIT_ROOT)/rtl/$(1)/*) \
-    $(addprefix $(UNIT_ROOT)/,$(UNIT_COMMON)) $(UNIT_MODEL_LIB)
+    $(addprefix $(UNIT_ROOT)/,$(UNIT_COMMON) $(call UNIT_BIND,$(1))) $(UNIT_MODEL_LIB)
 	@mkdir -p $(UNIT_BUILD)/$(1)/obj
 	cd $(UNIT_ROOT) && verilator $(UNIT_VFLAGS) --top-module tb_$(1) -Mdir $(UNIT_BUILD)/$(1)/obj -o Vtb_$(1) \
-	  $(UNIT_COMMON) $(UNIT_RTL_$(1)) $(sort $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/*.sv)) $(UNIT_MODEL_LIB) \
+	  $(UNIT_COMMON) $(UNIT_RTL_$(1)) $(call UNIT_BIND,$(1)) $(sort $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/*.sv)) $(UNIT_MODEL_LIB) \
 	  > $(UNIT_BUILD)/$(1)/build.log 2>&1 \
 	  || { rm -f $$@; grep -E '^%(Error|Warning)' $(UNIT_BUILD)/$(1)/build.log | head -20; exit 1; }
 

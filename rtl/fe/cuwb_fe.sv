@@ -331,6 +331,13 @@ module cuwb_fe
   ) |-> (o_smp.chip - $past(
       o_smp.chip
   )) inside {CHIP_W'(1), CHIP_W'(2)});
+  a_window_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_r |-> busy_r);
+  a_tail_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r <= TAIL_W'(STREAM_TAIL));
+  a_idle_wait_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idle_wait_r <= IDLE_W'(IDLE_WAIT) && (idle_wait_r == '0 || busy_r));
 `endif
 
 endmodule

@@ -104,6 +104,11 @@ module cuwb_fe_delay
       rd_addr_r == ((wr_addr_r == ADDR_W'(STS_DELAY - 1)) ? '0 : wr_addr_r + 1'b1));
   a_closed_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_smp.valid);
+  a_addr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_addr_r < ADDR_W'(STS_DELAY));
+  a_open_wait_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_wait_r <= OPEN_W'(STS_DELAY) && (open_wait_r == '0 || run_r));
 `endif
 
 endmodule

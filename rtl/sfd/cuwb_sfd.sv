@@ -151,6 +151,11 @@ module cuwb_sfd
   assert property (p_idle_after_abort);
   a_sym_in_search :
   assert property (p_sym_in_search);
+  a_confirm_when_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) confirm |=> state_r == ST_SEARCH);
+  a_idle_until_arm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_IDLE && !i_ctrl.arm |=> state_r == ST_IDLE);
 `endif
 
 endmodule

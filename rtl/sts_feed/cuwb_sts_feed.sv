@@ -419,6 +419,32 @@ module cuwb_sts_feed
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl.abort |=> o_evt.idle);
   a_no_push_while_draining :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) draining_r |-> !push);
+
+  // state and counters
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r <= HALT);
+  a_base_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BASE |-> base_step_r <= 2'd2);
+  a_run_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == RUN |-> seg_r <= i_cfg.seg_count_m1
+      && left_r < LEFT_W'(i_cfg.seg_len * (SEG_UNIT / PULSE_SPACING)));
+  a_bit_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == RUN |-> bit_r == BIT_W'(consumed));
+  a_words_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r |-> words_left_r <= (WORDS_W'(i_cfg.seg_count_m1) + WORDS_W'(1))
+      * WORDS_W'(i_cfg.seg_len) * WORDS_W'(2));
+
+  // stream handshake
+  a_no_tready_while_flush_req :
+  assert property (@(posedge i_clk) flush_req_r |-> !o_tready);
+  a_no_tready_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tready && !draining_r |-> fifo_count < COUNT_W'(FIFO_DEPTH));
+  a_open_or_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(open_r && draining_r));
 `endif
 
 endmodule

@@ -205,4 +205,46 @@ module cuwb_top
     .i_sts_cir_data (sts_cir_rd_data)
   );
 
+`ifndef SYNTHESIS
+  // apb4 requester
+  a_apb_enable_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(i_penable) |-> i_psel && $past(i_psel && !i_penable));
+  a_apb_enable_with_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+  a_apb_setup_to_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_psel && !i_penable |=> i_psel && i_penable && $stable(i_paddr) && $stable(i_pwrite)
+      && $stable(i_pwdata) && $stable(i_pstrb));
+  a_apb_hold_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(i_paddr)
+      && $stable(i_pwrite) && $stable(i_pwdata) && $stable(i_pstrb));
+  a_apb_end_of_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && o_pready |=> !i_penable);
+
+  // axi4-stream source, checked only while the feed runs a packet because the
+  // key unit may be reset between packets and then drops its beat
+  a_axis_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !feed_evt.idle && i_sts_tvalid && !o_sts_tready |=> i_sts_tvalid && $stable(i_sts_tdata)
+      && $stable(i_sts_tlast));
+
+  // outputs in reset and before the first flush
+  logic flushed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flushed_r <= 1'b0;
+    end else if (ctrl.flush) begin
+      flushed_r <= 1'b1;
+    end
+  end
+
+  a_reset_outputs :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_sts_tready && !o_pready && !o_irq && !o_agc_hold);
+  a_tready_after_flush :
+  assert property (@(posedge i_clk) !flushed_r |-> !o_sts_tready);
+`endif
+
 endmodule

@@ -167,8 +167,17 @@ failing.
   shows positive slack before placement, and `cuwb_fe` has the least, 123 ps.
 - No layout (`make pnr`) and no gate-level simulation of the netlist have
   been run.
-- Coverage collection and SymbiYosys proofs are not set up, and there is no
-  `make coverage` or `make formal`.
+- Coverage collection is not set up, and there is no `make coverage`.
+- The coherent and non-coherent sums of `cuwb_seg_comb` are not proved free
+  of overflow by `make formal`, because its multipliers and CIR memory were
+  out of reach in the time given. Their no-overflow assertions run in
+  simulation only.
+- The polarity-order proof of `cuwb_sts_feed` covers segments of 1 to 3
+  units of 512 chips and one to four segments, to keep the induction small.
+  Longer segments are checked in simulation only.
+- The return-to-idle proof of `cuwb_fp` assumes that no CIR pass starts
+  after an abort. `cuwb_sfd` is proved to meet this, and `cuwb_seg_comb` is
+  checked only in simulation.
 - `.ci/run` took 32 minutes on 8 cores against the 10-minute aim, mostly the
   mutation rows that run the whole top-level suite and the two proofs.
 - The preamble search assumes a code with ideal periodic autocorrelation, as
