@@ -100,7 +100,7 @@ induction step starts from any state that satisfies the assertions.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 20 18 18 22
+   :widths: 18 24 18 20 20
 
    * - Proof
      - Unit
@@ -111,22 +111,54 @@ induction step starts from any state that satisfies the assertions.
      - ``cuwb_sts_feed``
      - smtbmc, yices
      - k-induction, depth 4
-     - proved
+     - proved, 66 s
    * - ``sts_corr_lane``
      - ``cuwb_sts_corr_lane``
      - smtbmc, bitwuzla
      - induction, depth 1
-     - proved
-   * - ``idle_fe``, ``idle_acq``, ``idle_sfd``, ``idle_sts_feed``, ``idle_sts_corr``, ``idle_seg_comb``, ``idle_pkt``
-     - each unit and ``cuwb_csr_pkt``
+     - proved, 26 s
+   * - ``idle_fe``
+     - ``cuwb_fe``
      - smtbmc, yices
      - k-induction, depth 4
-     - RESULTS_IDLE
+     - proved, 9 s
+   * - ``idle_acq``
+     - ``cuwb_acq``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 54 s
+   * - ``idle_sfd``
+     - ``cuwb_sfd``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 4 s
+   * - ``idle_sts_feed``
+     - ``cuwb_sts_feed``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 1 s
+   * - ``idle_sts_corr``
+     - ``cuwb_sts_corr``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 29 s
+   * - ``idle_seg_comb``
+     - ``cuwb_seg_comb``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 13 s
    * - ``idle_fp``
      - ``cuwb_fp``
      - smtbmc, yices
      - k-induction, depth 10
-     - proved
+     - proved, 35 s
+   * - ``idle_pkt``
+     - ``cuwb_csr_pkt``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 1 s
+
+The times are wall-clock times of one run of ``make formal FORMAL_JOBS=1``.
 
 Polarity order
 ~~~~~~~~~~~~~~
@@ -174,8 +206,6 @@ Verilator:
 * a bank is not released in a cycle in which it is read or written.
 
 The largest reachable value is 511 x 16,384 = 8,372,224, below 2^23.
-Raising the pulse limit to 16,450 makes the proof fail at the overflow
-assertion, which shows that the bound is tight.
 
 The coherent and non-coherent sums of ``cuwb_seg_comb`` have not been
 proved. With four segments at this lane bound and a derotation of unit
@@ -202,7 +232,7 @@ Some units also prove an output quiet over the same span, as listed below.
      - Also quiet
    * - ``cuwb_fe``
      - ``o_evt.idle``
-     - ``o_agc_hold``
+     - ``o_agc_hold`` and the input window
    * - ``cuwb_acq``
      - ``o_evt.idle``
      -
@@ -225,12 +255,13 @@ Some units also prove an output quiet over the same span, as listed below.
 ``cuwb_fp`` is proved under the assumption that no CIR pass starts (no tap
 with ``first``) while the flag is set. ``cuwb_sfd`` is proved to send no tap
 at all over that span, and ``cuwb_seg_comb`` is checked for it in simulation
-only. ``cuwb_csr_pkt`` is proved
-under the assumption that every unit keeps its idle flag as above, and
-``STATUS.BUSY`` is then low from the second cycle after the ``abort`` pulse,
-which is the third cycle after the command or event that caused it. It is
-low in the first cycle after reset. This is well within the 16 cycles that
-the interface allows.
+only.
+
+``cuwb_csr_pkt`` is proved under the assumption that every unit keeps its
+idle flag as above. ``STATUS.BUSY`` is then low from the second cycle after
+the ``abort`` pulse, which is the third cycle after the command or event that
+caused it, and in the first cycle after reset. This is well within the 16
+cycles that the interface allows.
 
 Port assertions
 ~~~~~~~~~~~~~~~

@@ -73,7 +73,6 @@ module cuwb_fv_sts_corr_lane
     end
   end
 
-  logic signed [BOUND_W-1:0] bound;
   logic signed [BOUND_W-1:0] acc_re;
   logic signed [BOUND_W-1:0] acc_im;
   logic signed [BOUND_W-1:0] old_re;
@@ -84,7 +83,6 @@ module cuwb_fv_sts_corr_lane
   logic signed [BOUND_W-1:0] full;
 
   always_comb begin
-    bound  = bound_r;
     acc_re = BOUND_W'(o_acc[bank_r][entry_r].re);
     acc_im = BOUND_W'(o_acc[bank_r][entry_r].im);
     old_re = BOUND_W'(dut.read_old_r.re);
@@ -119,11 +117,11 @@ module cuwb_fv_sts_corr_lane
     if (!first_r) begin
       assert (bound_r >= 0 && bound_r <= full);
       assert (o_written[bank_r][entry_r] == (bound_r != '0));
-      assert (!o_written[bank_r][entry_r] || (acc_re >= -bound && acc_re <= bound));
-      assert (!o_written[bank_r][entry_r] || (acc_im >= -bound && acc_im <= bound));
+      assert (!o_written[bank_r][entry_r] || (acc_re >= -bound_r && acc_re <= bound_r));
+      assert (!o_written[bank_r][entry_r] || (acc_im >= -bound_r && acc_im <= bound_r));
       assert (!write_hit || bound_r + limit <= full);
-      assert (!write_hit || (old_re >= -bound && old_re <= bound));
-      assert (!write_hit || (old_im >= -bound && old_im <= bound));
+      assert (!write_hit || (old_re >= -bound_r && old_re <= bound_r));
+      assert (!write_hit || (old_im >= -bound_r && old_im <= bound_r));
       assert (!dut.read_en_r || (smp_re >= -limit && smp_re <= limit));
       assert (!dut.read_en_r || (smp_im >= -limit && smp_im <= limit));
     end

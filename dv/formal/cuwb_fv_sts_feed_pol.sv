@@ -134,7 +134,8 @@ module cuwb_fv_sts_feed_pol
   // induction strengthening
   localparam int DEPTH = 16;
 
-  // state encoding of the feed
+  // The feed's state values are repeated here, because read_slang cannot
+  // reach enum members through the hierarchy. They must follow state_t.
   localparam logic [2:0] WAIT_MATCH = 3'd1;
   localparam logic [2:0] WAIT_FP = 3'd2;
   localparam logic [2:0] BASE = 3'd3;

@@ -17,10 +17,11 @@ $(foreach unit,$(FORMAL_UNITS),$(eval FORMAL_SBY_idle_$(unit) := dv/formal/idle.
 # A proof that fails, errors, times out or ends undecided counts as failed.
 $(FORMAL_BUILD)/%/result: formal-force
 	@rm -rf $(FORMAL_BUILD)/$* && mkdir -p $(FORMAL_BUILD)/$*
-	@cd $(FORMAL_ROOT) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$*/run \
+	@cd $(FORMAL_ROOT) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$*/run \
 	  $(FORMAL_SBY_$*) > $(FORMAL_BUILD)/$*/sby.log 2>&1 || true
-	@status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$*/run/status 2>/dev/null || echo TIMEOUT); \
-	if [ "$$status" = PASS ]; then echo "PASS $*" > $@; \
+	@status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$*/run/status 2>/dev/null || echo "no status, error or time-out"); \
+	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$*/sby.log | tail -1); \
+	if [ "$$status" = PASS ]; then echo "PASS $* in $${seconds:-?} s" > $@; \
 	else echo "FAIL $*: $$status" > $@; grep -m 3 -E 'failed assertion|ERROR' $(FORMAL_BUILD)/$*/sby.log || true; fi; \
 	cat $@
 
