@@ -4,20 +4,20 @@ module cuwb_fv_sts_feed_pol
     localparam int PULSE_W = 10,
     localparam int WORD_W  = PULSE_W - 5
 ) (
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input logic                i_arm,
-    input logic                i_abort,
-    input logic                i_flush,
-    input logic                i_tvalid,
-    input logic [AXIS_W-1:0]   i_tdata,
-    input logic                i_tlast,
-    input smp_t                i_smp,
-    input sfd_evt_t            i_sfd_evt,
-    input pre_fp_t             i_pre_fp,
-    input logic [SEG_W-1:0]    i_seg_count_m1,
-    input logic [1:0]          i_seg_len,
-    input logic [PULSE_W-1:0]  i_track
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_arm,
+    input logic                     i_abort,
+    input logic                     i_flush,
+    input logic                     i_tvalid,
+    input logic       [ AXIS_W-1:0] i_tdata,
+    input logic                     i_tlast,
+    input smp_t                     i_smp,
+    input sfd_evt_t                 i_sfd_evt,
+    input pre_fp_t                  i_pre_fp,
+    input logic       [  SEG_W-1:0] i_seg_count_m1,
+    input logic       [        1:0] i_seg_len,
+    input logic       [PULSE_W-1:0] i_track
 );
 
   // small packets, up to three 512-chip units per segment so that the fifo wraps

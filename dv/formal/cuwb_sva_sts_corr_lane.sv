@@ -4,19 +4,19 @@ module cuwb_sva_sts_corr_lane
     localparam int ENTRIES = PULSE_SPACING,
     localparam int ENTRY_W = $clog2(PULSE_SPACING)
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic                      i_clear,
-    input logic      [        1:0]   i_release,
-    input logic                      i_en,
-    input logic                      i_bank,
-    input logic      [ENTRY_W-1:0]   i_entry,
-    input smp_cplx_t                 i_smp,
-    input acc_cplx_t                 i_acc    [2][ENTRIES],
-    input logic                      i_written[2][ENTRIES],
-    input logic                      i_wr_en,
-    input logic                      i_wr_bank,
-    input logic      [ENTRY_W-1:0]   i_wr_entry
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_clear,
+    input logic      [        1:0] i_release,
+    input logic                    i_en,
+    input logic                    i_bank,
+    input logic      [ENTRY_W-1:0] i_entry,
+    input smp_cplx_t               i_smp,
+    input acc_cplx_t               i_acc      [2][ENTRIES],
+    input logic                    i_written  [2][ENTRIES],
+    input logic                    i_wr_en,
+    input logic                    i_wr_bank,
+    input logic      [ENTRY_W-1:0] i_wr_entry
 );
 
   // pulses in the longest segment

@@ -3,17 +3,17 @@ module cuwb_sva_sts_feed_pol
 #(
     localparam int WORDS_MAX = 2 * SEG_MAX * (1 << SEG_LEN_W)
 ) (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_arm,
-    input logic              i_abort,
-    input logic [SEG_W-1:0]     i_seg_count_m1,
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_arm,
+    input logic                 i_abort,
+    input logic [    SEG_W-1:0] i_seg_count_m1,
     input logic [SEG_LEN_W-1:0] i_seg_len,
-    input logic              i_push,
-    input logic [AXIS_W-1:0] i_data,
-    input logic              i_consume,
-    input logic              i_pol,
-    input logic              i_done
+    input logic                 i_push,
+    input logic [   AXIS_W-1:0] i_data,
+    input logic                 i_consume,
+    input logic                 i_pol,
+    input logic                 i_done
 );
 
   // every pushed word of the packet, in order
@@ -42,7 +42,7 @@ module cuwb_sva_sts_feed_pol
     end
   end
 
-  assign expected = (used_r / 32 < pushed_r) ? words_r[used_r/32][used_r%32] : 1'bx;
+  assign expected = (used_r / 32 < pushed_r) ? words_r[used_r/32][used_r%32] : 1'b0;
 
   a_pol_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
