@@ -178,6 +178,9 @@ failing.
 - The return-to-idle proof of `cuwb_fp` assumes that no CIR pass starts
   after an abort. `cuwb_sfd` is proved to meet this, and `cuwb_seg_comb` is
   checked only in simulation.
+- The AXI4-Stream hold assertion at the end of `cuwb_top` is checked only
+  while the polarity feed runs a packet, because the testbench resets the
+  key unit between packets and the block cannot see that reset.
 - `.ci/run` took 32 minutes on 8 cores against the 10-minute aim, mostly the
   mutation rows that run the whole top-level suite and the two proofs.
 - The preamble search assumes a code with ideal periodic autocorrelation, as
