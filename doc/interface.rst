@@ -445,6 +445,10 @@ two wait states.
      - RX_TIMEOUT
      - RW
      - 23:0 receive window in units of 256 chips, 0 for none (reset 0)
+   * - 0x070
+     - NBI_CFG
+     - RW
+     - 0 NBI_EN (reset 1), 15:8 NBI_THR (reset 96), 18:16 NBI_MU (reset 1)
    * - 0x080 to 0x09C
      - PRE_CODE0 to 7
      - RW
@@ -480,7 +484,7 @@ two wait states.
    * - 0x118
      - RES_FREQ
      - RO
-     - 23:0 frequency estimate as an NCO increment, signed
+     - 23:0 NCO increment at the SFD match, signed
    * - 0x11C
      - RES_GAIN
      - RO
@@ -493,6 +497,10 @@ two wait states.
      - RES_BLANK0 to 3
      - RO
      - 17:0 blanked samples in segment s
+   * - 0x140
+     - RES_NBI
+     - RO
+     - 23:0 NBI_FREQ detected interferer frequency as an NCO increment, signed, 25:24 NBI_STATE (0 off, 1 searching, 2 notching, 3 tracking)
    * - 0x200
      - CIR_SEL
      - RW

@@ -173,6 +173,16 @@
 #define CUWB_RX_TIMEOUT_RESET               0x00000000u
 #define CUWB_RX_TIMEOUT_MASK                0x00FFFFFFu
 
+/* interferer notch */
+#define CUWB_NBI_CFG_OFFSET                 0x070u
+#define CUWB_NBI_CFG_RESET                  0x00016001u
+#define CUWB_NBI_CFG_NBI_EN_SHIFT           0u
+#define CUWB_NBI_CFG_NBI_EN_MASK            0x00000001u
+#define CUWB_NBI_CFG_NBI_THR_SHIFT          8u
+#define CUWB_NBI_CFG_NBI_THR_MASK           0x0000FF00u
+#define CUWB_NBI_CFG_NBI_MU_SHIFT           16u
+#define CUWB_NBI_CFG_NBI_MU_MASK            0x00070000u
+
 /* ternary tables, element 16*w + j at bits 2j+1:2j of word w */
 #define CUWB_PRE_CODE0_OFFSET               0x080u
 #define CUWB_PRE_CODE1_OFFSET               0x084u
@@ -270,6 +280,18 @@
 #define CUWB_RES_BLANK_OFFSET(s)            (0x130u + 4u * (s))
 #define CUWB_RES_BLANK_RESET                0x00000000u
 #define CUWB_RES_BLANK_MASK                 0x0003FFFFu
+
+#define CUWB_RES_NBI_OFFSET                 0x140u
+#define CUWB_RES_NBI_RESET                  0x00000000u
+#define CUWB_RES_NBI_NBI_FREQ_SHIFT         0u
+#define CUWB_RES_NBI_NBI_FREQ_MASK          0x00FFFFFFu
+#define CUWB_RES_NBI_NBI_STATE_SHIFT        24u
+#define CUWB_RES_NBI_NBI_STATE_MASK         0x03000000u
+
+#define CUWB_NBI_STATE_OFF                  0u
+#define CUWB_NBI_STATE_SEARCHING            1u
+#define CUWB_NBI_STATE_NOTCHING             2u
+#define CUWB_NBI_STATE_TRACKING             3u
 
 /* cir readout, only while STATUS.BUSY is clear */
 #define CUWB_CIR_SEL_OFFSET                 0x200u

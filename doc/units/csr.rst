@@ -192,7 +192,7 @@ fields are captured as below and held until the next commit.
    * - ``NONCOH``, ``RELIABLE``, ``RES_PHASE0`` to 3
      - ``i_comb_res``
      - ``i_comb_res.done`` cycle, in the STS phase
-   * - ``GAIN_CHANGED``, ``RES_GAIN``, ``RES_BLANK0`` to 3
+   * - ``GAIN_CHANGED``, ``RES_GAIN``, ``RES_BLANK0`` to 3, ``RES_NBI``
      - ``i_fe_evt``
      - ``i_fp_res.done`` cycle
    * - ``RES_FP``, ``RES_POW``, ``RES_NOISE``
@@ -200,14 +200,17 @@ fields are captured as below and held until the next commit.
      - ``i_fp_res.done`` cycle
    * - ``RES_FREQ``
      - ``i_acq_evt.freq``
-     - the last taken ``i_acq_evt.confirm`` cycle
+     - the ``i_sfd_evt.match`` cycle that moves the phase to STS
    * - ``RES_TS``
      - T0 + ``i_fp_res.ts_rel``, modulo 2^40
      - ``i_fp_res.done`` cycle
 
 ``ts_rel`` is a signed 40-bit value. The sum is formed over two cycles (bits
 19:0 in the done cycle, bits 39:20 with the carry in commit), which is why
-commit exists. ``RES_FREQ`` bits 31:24 and ``RES_GAIN`` bits 7:6 read zero.
+commit exists. ``RES_FREQ`` bits 31:24, ``RES_GAIN`` bits 7:6 and ``RES_NBI``
+bits 31:26 read zero. Because the SFD match ends the SFD search, exactly one
+match per packet is taken and ``RES_FREQ`` holds the NCO increment that the
+front end applies through the STS.
 
 Events
 ~~~~~~

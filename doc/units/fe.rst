@@ -31,7 +31,7 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - ``NCO_START``, ``DC_SHIFT``, ``BLANK_HOLD``, ``DRIFT_RATIO``
+     - ``NCO_START``, ``DC_SHIFT``, ``BLANK_HOLD``, ``DRIFT_RATIO``, ``NBI_EN``, ``NBI_THR``, ``NBI_MU``
    * - ``i_adc``
      - in
      - ``adc_t``
@@ -71,7 +71,7 @@ Ports
    * - ``o_evt``
      - out
      - ``fe_evt_t``
-     - gap, gain, blanked counts, slip, idle
+     - gap, gain, blanked counts, slip, notch status, idle
 
 Configuration
 -------------
@@ -95,6 +95,15 @@ Configuration
    * - ``DRIFT_RATIO``
      - 0x2000
      - sample rate over carrier frequency, unsigned in ``2^-16``. 0x2000 is 0.125 (998.4 MHz over 7,987.2 MHz)
+   * - ``NBI_EN``
+     - 1
+     - interferer detection on. When clear, no window detects and every sample leaves the notch unchanged
+   * - ``NBI_THR``
+     - 96
+     - detection fraction of the window power, in ``2^-8``, 0 to 255
+   * - ``NBI_MU``
+     - 1
+     - weight step shift of the canceller, 0 to 7. A larger value adapts more slowly
 
 Packet and stream window
 ------------------------
@@ -171,9 +180,10 @@ pair ``m`` holds the DC-removed samples ``y(2m)`` and ``y(2m+1)``, and
 and clamps apply to each component of a complex value. Every product and sum
 is exact unless a shift or clamp is written.
 
-Fixed values
-   The stage has no configuration field yet. It uses the values below, which
-   are also the proposed reset values of future fields.
+Parameters
+   ``NBI_EN``, ``NBI_THR`` and ``NBI_MU`` are configuration fields (see
+   Configuration). Like every field they are taken from the active set, so a
+   change takes effect at the next START. The other values are fixed.
 
    .. list-table::
       :header-rows: 1
@@ -188,18 +198,12 @@ Fixed values
       * - ``NBI_LAG``
         - 32
         - long lag, in samples
-      * - ``NBI_THR``
-        - 96
-        - detection fraction of the power, in ``2^-8``
       * - ``NBI_WAIT``
         - 64
         - pairs from the end of the detecting window to the enable
       * - ``NBI_BLOCK``
         - 64
         - pairs per weight update
-      * - ``NBI_MU``
-        - 1
-        - weight step shift
       * - ``NBI_HOLD``
         - 16
         - blocks before the frequency follows the weight
@@ -261,6 +265,8 @@ Enable
    The first window after ``arm`` that detects an interferer enables the
    canceller from pair ``m_e = m_w + NBI_WAIT``. Later windows change
    nothing, and the canceller stays enabled until the next ``arm`` or abort.
+   With ``NBI_EN`` clear no window detects, so the stage passes every sample
+   unchanged. The window sums and the frequency estimate still run.
 
 Angle
    ``angle(x, y)`` is a 14-step CORDIC in vectoring mode, with ``z`` in
@@ -324,10 +330,39 @@ Frequency update
    A residual frequency makes the weight rotate, and each block removes about
    1/32 of it. The hold lets the weight grow before its angle is used.
 
+Status
+   ``o_evt.nbi_state`` and ``o_evt.nbi_freq`` show the notch to the register
+   block, which copies them into ``RES_NBI`` at DONE. By then the input window
+   has closed, so the status describes the whole packet.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 12 18 70
+
+      * - State
+        - Name
+        - Condition after the last pair taken
+      * - 0
+        - off
+        - ``NBI_EN`` is clear
+      * - 1
+        - searching
+        - ``NBI_EN`` is set and pair ``m_e`` was not taken, because no window detected or the packet ended first
+      * - 2
+        - notching
+        - pair ``m_e`` was taken, but pair ``m_e + NBI_BLOCK*NBI_HOLD`` (the first of block ``NBI_HOLD``) was not
+      * - 3
+        - tracking
+        - pair ``m_e + NBI_BLOCK*NBI_HOLD`` was taken, so the frequency follows the weight
+
+   ``nbi_freq`` is ``F_det`` of the window that enabled the canceller once
+   pair ``m_e`` is taken, and zero before. It keeps that value while the
+   canceller frequency moves in the tracking state.
+
 Arm and abort
    ``arm`` and ``i_ctrl.abort`` clear the window sums and count, the pending
-   enable, the canceller enable, the weights, the gradient and the phase. A
-   window evaluation in progress is dropped.
+   enable, the canceller enable, the weights, the gradient, the phase and the
+   status. A window evaluation in progress is dropped.
 
 NCO
 ---
@@ -488,5 +523,7 @@ Events
      - blanked samples of segment ``s``, 18 bits, saturating
    * - ``slip``
      - net aligner slip in samples, signed
+   * - ``nbi_state``, ``nbi_freq``
+     - notch state and detected frequency, see Interferer detection and notch
    * - ``idle``
      - high when no packet runs in the unit, including its delayed stream
