@@ -54,7 +54,7 @@ module cuwb_csr
   logic                   false_det;
   logic                   sfd_timeout;
   logic                   start;
-  logic                   confirm;
+  logic                   match;
   logic                   comb_done;
   logic                   fp_done;
   logic                   commit;
@@ -121,7 +121,7 @@ module cuwb_csr
       .o_false_det  (false_det),
       .o_sfd_timeout(sfd_timeout),
       .o_start      (start),
-      .o_confirm    (confirm),
+      .o_match      (match),
       .o_comb_done  (comb_done),
       .o_fp_done    (fp_done),
       .o_commit     (commit)
@@ -133,7 +133,7 @@ module cuwb_csr
       .i_arm      (o_ctrl.arm),
       .i_systime  (systime),
       .i_start    (start),
-      .i_confirm  (confirm),
+      .i_match    (match),
       .i_comb_done(comb_done),
       .i_fp_done  (fp_done),
       .i_commit   (commit),

@@ -28,13 +28,16 @@ package cuwb_csr_pkg;
   localparam addr_t ADDR_FP_CFG = 12'h064;
   localparam addr_t ADDR_FP_CONS = 12'h068;
   localparam addr_t ADDR_RX_TIMEOUT = 12'h06C;
+  localparam addr_t ADDR_NBI_CFG = 12'h070;
   localparam addr_t ADDR_PRE_CODE0 = 12'h080;
   localparam addr_t ADDR_SFD_PAT0 = 12'h0A0;
   localparam addr_t ADDR_RES_FLAGS = 12'h100;
+  localparam addr_t ADDR_RES_NBI = 12'h140;
   localparam addr_t ADDR_CIR_SEL = 12'h200;
   localparam addr_t ADDR_CIR_WIN = 12'h800;
 
-  localparam int RES_WORDS = 16;
+  localparam int RES_WORDS = 17;
+  localparam int RES_INDEX_W = $clog2(RES_WORDS);
 
   localparam word_t ID_VALUE = 32'h4355_5742;
   localparam word_t VERSION_VALUE = 32'h0001_0000;
@@ -90,6 +93,9 @@ package cuwb_csr_pkg;
       dc_shift: 4'd10,
       blank_hold: 8'd4,
       drift_ratio: 16'h2000,
+      nbi_en: 1'b1,
+      nbi_thr: 8'd96,
+      nbi_mu: 3'd1,
       rel_frac: 8'h80,
       noise_factor: 8'h60,
       peak_frac: 8'h04,

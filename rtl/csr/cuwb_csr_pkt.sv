@@ -37,7 +37,7 @@ module cuwb_csr_pkt
 
     // result capture
     output logic o_start,
-    output logic o_confirm,
+    output logic o_match,
     output logic o_comb_done,
     output logic o_fp_done,
     output logic o_commit
@@ -197,7 +197,7 @@ module cuwb_csr_pkt
   assign o_phase       = phase_r;
 
   assign o_start       = start_take;
-  assign o_confirm     = move && phase_r == PHASE_ACQ && i_acq_evt.confirm;
+  assign o_match       = move && phase_r == PHASE_SFD && i_sfd_evt.match;
   assign o_comb_done   = move && phase_r == PHASE_STS && i_comb_res.done;
   assign o_fp_done     = done_take;
   assign o_commit      = commit_r;

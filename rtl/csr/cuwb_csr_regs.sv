@@ -144,6 +144,11 @@ module cuwb_csr_regs
         prog_word[23:16] = c.rel_frac;
       end
       ADDR_RX_TIMEOUT: prog_word[23:0] = c.rx_timeout;
+      ADDR_NBI_CFG: begin
+        prog_word[0]            = c.nbi_en;
+        prog_word[8+:NBI_THR_W] = c.nbi_thr;
+        prog_word[16+:NBI_MU_W] = c.nbi_mu;
+      end
       default: begin
         if (a[11:5] == ADDR_PRE_CODE0[11:5]) begin
           prog_word = c.code[16*a[4:2]+:16];
@@ -155,7 +160,7 @@ module cuwb_csr_regs
   endfunction
 
   function automatic logic is_prog(input addr_t a);
-    is_prog = (a >= ADDR_PRE_CFG && a <= ADDR_RX_TIMEOUT)
+    is_prog = (a >= ADDR_PRE_CFG && a <= ADDR_NBI_CFG)
         || a[11:5] == ADDR_PRE_CODE0[11:5]
         || a[11:4] == ADDR_SFD_PAT0[11:4];
   endfunction
@@ -204,8 +209,8 @@ module cuwb_csr_regs
       default: begin
         if (is_prog(addr)) begin
           rd_word = prog_word(prog_r, addr);
-        end else if (addr[11:6] == ADDR_RES_FLAGS[11:6]) begin
-          rd_word  = i_res[addr[5:2]];
+        end else if (addr >= ADDR_RES_FLAGS && addr <= ADDR_RES_NBI) begin
+          rd_word  = i_res[addr[2+:RES_INDEX_W]];
           writable = 1'b0;
         end else if (addr[11:10] == ADDR_CIR_WIN[11:10]) begin
           cir_hit  = 1'b1;
@@ -363,6 +368,11 @@ module cuwb_csr_regs
               prog_nxt.rel_frac  = write_word[23:16];
             end
             ADDR_RX_TIMEOUT: prog_nxt.rx_timeout = write_word[23:0];
+            ADDR_NBI_CFG: begin
+              prog_nxt.nbi_en  = write_word[0];
+              prog_nxt.nbi_thr = write_word[8+:NBI_THR_W];
+              prog_nxt.nbi_mu  = write_word[16+:NBI_MU_W];
+            end
             default: begin
               if (write_addr_r[11:5] == ADDR_PRE_CODE0[11:5]) begin
                 prog_nxt.code[16*write_addr_r[4:2]+:16] = write_word;

@@ -10,7 +10,7 @@ module cuwb_csr_res
 
     // capture strobes
     input logic i_start,
-    input logic i_confirm,
+    input logic i_match,
     input logic i_comb_done,
     input logic i_fp_done,
     input logic i_commit,
@@ -39,6 +39,7 @@ module cuwb_csr_res
   localparam int RES_GAIN = 7;
   localparam int RES_PHASE0 = 8;
   localparam int RES_BLANK0 = 12;
+  localparam int RES_NBI = 16;
 
   logic                                     arm_d_r;
   logic                                     valid_r;
@@ -63,6 +64,8 @@ module cuwb_csr_res
   logic        [   GAIN_W-1:0]              gain_r;
   logic signed [   SLIP_W-1:0]              slip_r;
   logic        [  SEG_MAX-1:0][BLANK_W-1:0] blanked_r;
+  nbi_state_t                               nbi_state_r;
+  logic signed [    NCO_W-1:0]              nbi_freq_r;
   word_t       [RES_WORDS-1:0]              words;
 
   // control
@@ -89,7 +92,7 @@ module cuwb_csr_res
 
   // captures
   always_ff @(posedge i_clk) begin
-    if (i_confirm) begin
+    if (i_match) begin
       freq_r <= i_acq_evt.freq;
     end
 
@@ -115,6 +118,8 @@ module cuwb_csr_res
       gain_r <= i_fe_evt.gain;
       slip_r <= i_fe_evt.slip;
       blanked_r <= i_fe_evt.blanked;
+      nbi_state_r <= i_fe_evt.nbi_state;
+      nbi_freq_r <= i_fe_evt.nbi_freq;
     end else if (i_commit) begin
       ts_hi_r <= ts_hi_r + t0_r[TS_W-1:TS_HALF] + TS_HALF'(ts_carry_r);
     end
@@ -142,6 +147,8 @@ module cuwb_csr_res
     words[RES_FREQ][23:0]    = freq_r;
     words[RES_GAIN][5:0]     = gain_r;
     words[RES_GAIN][15:8]    = slip_r;
+    words[RES_NBI][23:0]     = nbi_freq_r;
+    words[RES_NBI][25:24]    = nbi_state_r;
 
     for (int s = 0; s < SEG_MAX; s++) begin
       words[RES_PHASE0+s][PHASE_W-1:0] = seg_phase_r[s];

@@ -180,34 +180,41 @@ module cuwb_fe
   logic signed [TRIG_W-1:0] sin0;
   logic signed [TRIG_W-1:0] cos1;
   logic signed [TRIG_W-1:0] sin1;
+  nbi_state_t nbi_state;
+  logic signed [NCO_W-1:0] nbi_freq;
 
   cuwb_fe_nbi #(
       .Y_W   (Y_W),
       .TRIG_W(TRIG_W)
   ) u_nbi (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
       .i_valid(dc_valid),
       .i_blank(dc_blank),
+      .i_enable(i_cfg.nbi_en),
+      .i_threshold(i_cfg.nbi_thr),
+      .i_weight_shift(i_cfg.nbi_mu),
       .i_s0_re(dc_s0_re),
       .i_s0_im(dc_s0_im),
       .i_s1_re(dc_s1_re),
       .i_s1_im(dc_s1_im),
-      .i_cos0 (nco_cos0),
-      .i_sin0 (nco_sin0),
-      .i_cos1 (nco_cos1),
-      .i_sin1 (nco_sin1),
+      .i_cos0(nco_cos0),
+      .i_sin0(nco_sin0),
+      .i_cos1(nco_cos1),
+      .i_sin1(nco_sin1),
       .o_valid(nbi_valid),
       .o_blank(nbi_blank),
       .o_s0_re(nbi_s0_re),
       .o_s0_im(nbi_s0_im),
       .o_s1_re(nbi_s1_re),
       .o_s1_im(nbi_s1_im),
-      .o_cos0 (cos0),
-      .o_sin0 (sin0),
-      .o_cos1 (cos1),
-      .o_sin1 (sin1)
+      .o_cos0(cos0),
+      .o_sin0(sin0),
+      .o_cos1(cos1),
+      .o_sin1(sin1),
+      .o_state(nbi_state),
+      .o_freq(nbi_freq)
   );
 
   // derotation and clamp
@@ -314,6 +321,8 @@ module cuwb_fe
   assign o_evt.gain = gain_r;
   assign o_evt.blanked = blanked;
   assign o_evt.slip = slip;
+  assign o_evt.nbi_state = nbi_state;
+  assign o_evt.nbi_freq = nbi_freq;
   assign o_evt.idle = !busy_r;
 
 `ifndef SYNTHESIS

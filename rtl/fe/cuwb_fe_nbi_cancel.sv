@@ -3,23 +3,27 @@ module cuwb_fe_nbi_cancel
 #(
     parameter int Y_W = 11
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_clear,
-    input  logic                    i_valid,
-    input  logic                    i_blank,
-    input  logic signed [  Y_W-1:0] i_s0_re,
-    input  logic signed [  Y_W-1:0] i_s0_im,
-    input  logic signed [  Y_W-1:0] i_s1_re,
-    input  logic signed [  Y_W-1:0] i_s1_im,
-    input  logic                    i_start,
-    input  logic signed [NCO_W-1:0] i_freq,
-    output logic                    o_valid,
-    output logic                    o_blank,
-    output logic signed [  Y_W-1:0] o_s0_re,
-    output logic signed [  Y_W-1:0] o_s0_im,
-    output logic signed [  Y_W-1:0] o_s1_re,
-    output logic signed [  Y_W-1:0] o_s1_im
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  logic                       i_valid,
+    input  logic                       i_blank,
+    input  logic signed [     Y_W-1:0] i_s0_re,
+    input  logic signed [     Y_W-1:0] i_s0_im,
+    input  logic signed [     Y_W-1:0] i_s1_re,
+    input  logic signed [     Y_W-1:0] i_s1_im,
+    input  logic                       i_start,
+    input  logic signed [   NCO_W-1:0] i_freq,
+    input  logic        [NBI_MU_W-1:0] i_weight_shift,
+    output logic                       o_valid,
+    output logic                       o_blank,
+    output logic signed [     Y_W-1:0] o_s0_re,
+    output logic signed [     Y_W-1:0] o_s0_im,
+    output logic signed [     Y_W-1:0] o_s1_re,
+    output logic signed [     Y_W-1:0] o_s1_im,
+    output logic                       o_active,
+    output logic                       o_tracking,
+    output logic signed [   NCO_W-1:0] o_found
 );
 
   localparam int RE = 0;
@@ -42,6 +46,7 @@ module cuwb_fe_nbi_cancel
   localparam int BLOCK_W = 6;
   localparam int HOLD_BLOCKS = 16;
   localparam int COUNT_W = 4;
+  localparam int HELD_W = $clog2(HOLD_BLOCKS + 1);
   localparam int ANGLE_W = 16;
   localparam int ANGLE_IN_W = WEIGHT_W - 8;
   localparam int FREQ_STEP_W = ANGLE_W - 4;
@@ -310,7 +315,7 @@ module cuwb_fe_nbi_cancel
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      weight_step[c] = WEIGHT_W'(block_total_r[c] >>> 1);
+      weight_step[c] = WEIGHT_W'(block_total_r[c] >>> i_weight_shift);
       weight_sum[c]  = weight_next_r[c] + weight_step[c];
     end
   end
@@ -410,6 +415,41 @@ module cuwb_fe_nbi_cancel
       .o_angle(angle)
   );
 
+  // status, with the frequency of the first cancelled pair
+  logic active_r;
+  logic tracking_r;
+  logic [HELD_W-1:0] held_r;
+  logic [NCO_W-1:0] found_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r   <= 1'b0;
+      tracking_r <= 1'b0;
+      held_r     <= '0;
+      found_r    <= '0;
+    end else if (i_clear) begin
+      active_r   <= 1'b0;
+      tracking_r <= 1'b0;
+      held_r     <= '0;
+      found_r    <= '0;
+    end else if (pair_on) begin
+      active_r <= 1'b1;
+      if (!active_r) begin
+        found_r <= freq_r;
+      end
+      if (block_last && held_r != HELD_W'(HOLD_BLOCKS)) begin
+        held_r <= held_r + 1'b1;
+      end
+      if (held_r == HELD_W'(HOLD_BLOCKS)) begin
+        tracking_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_active   = active_r;
+  assign o_tracking = tracking_r;
+  assign o_found    = found_r;
+
 `ifndef SYNTHESIS
   // checks
   a_update_before_block_end :
@@ -422,6 +462,8 @@ module cuwb_fe_nbi_cancel
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_start |-> !enabled_r);
   a_start_with_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_valid);
+  a_tracking_after_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r |-> active_r);
 `endif
 
 endmodule

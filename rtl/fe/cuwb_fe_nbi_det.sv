@@ -3,17 +3,19 @@ module cuwb_fe_nbi_det
 #(
     parameter int Y_W = 11
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_clear,
-    input  logic                    i_valid,
-    input  logic                    i_blank,
-    input  logic signed [  Y_W-1:0] i_s0_re,
-    input  logic signed [  Y_W-1:0] i_s0_im,
-    input  logic signed [  Y_W-1:0] i_s1_re,
-    input  logic signed [  Y_W-1:0] i_s1_im,
-    output logic                    o_start,
-    output logic signed [NCO_W-1:0] o_freq
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_clear,
+    input  logic                        i_valid,
+    input  logic                        i_blank,
+    input  logic                        i_enable,
+    input  logic        [NBI_THR_W-1:0] i_threshold,
+    input  logic signed [      Y_W-1:0] i_s0_re,
+    input  logic signed [      Y_W-1:0] i_s0_im,
+    input  logic signed [      Y_W-1:0] i_s1_re,
+    input  logic signed [      Y_W-1:0] i_s1_im,
+    output logic                        o_start,
+    output logic signed [    NCO_W-1:0] o_freq
 );
 
   localparam int WINDOW_PAIRS = 2048;
@@ -22,7 +24,6 @@ module cuwb_fe_nbi_det
   localparam int LAG_SHIFT = 5;
   localparam int WAIT_PAIRS = 64;
   localparam int WAIT_W = $clog2(WAIT_PAIRS + 1);
-  localparam logic [7:0] THRESHOLD = 8'd96;
   localparam int PROD_W = 2 * Y_W;
   localparam int CPLX_W = PROD_W + 1;
   localparam int TERM_W = CPLX_W + 1;
@@ -264,7 +265,7 @@ module cuwb_fe_nbi_det
         EVAL_FREQ: begin
           state_r    <= EVAL_IDLE;
           decided_r  <= 1'b1;
-          detected_r <= hit_r;
+          detected_r <= hit_r && i_enable;
         end
         default: state_r <= EVAL_IDLE;
       endcase
@@ -284,7 +285,8 @@ module cuwb_fe_nbi_det
 
   always_ff @(posedge i_clk) begin
     if (state_r == EVAL_LEVEL) begin
-      level_r <= POWER_N_W'(((POWER_N_W + 8)'(power_n) * (POWER_N_W + 8)'(THRESHOLD)) >> 8);
+      level_r <= POWER_N_W'(((POWER_N_W + NBI_THR_W)'(power_n) * (POWER_N_W + NBI_THR_W)'(i_threshold)) >>
+          NBI_THR_W);
     end
     if (state_r == EVAL_SQUARE) begin
       level_square_r  <= level_r * level_r;

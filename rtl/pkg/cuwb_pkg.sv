@@ -16,6 +16,10 @@ package cuwb_pkg;
   localparam int DRIFT_W = 24;
   localparam int PHASE_W = 16;
 
+  // interferer notch
+  localparam int NBI_THR_W = 8;
+  localparam int NBI_MU_W = 3;
+
   // preamble code and symbol grid
   localparam int CODE_MAX = 128;
   localparam int CODE_LEN_W = 7;
@@ -143,6 +147,10 @@ package cuwb_pkg;
     logic [7:0] blank_hold;
     logic [15:0] drift_ratio;
 
+    logic nbi_en;
+    logic [NBI_THR_W-1:0] nbi_thr;
+    logic [NBI_MU_W-1:0] nbi_mu;
+
     logic [7:0] rel_frac;
 
     logic [7:0] noise_factor;
@@ -187,12 +195,21 @@ package cuwb_pkg;
     logic signed [DRIFT_W-1:0] drift;
   } nco_ctrl_t;
 
+  typedef enum logic [1:0] {
+    NBI_OFF       = 2'd0,
+    NBI_SEARCHING = 2'd1,
+    NBI_NOTCHING  = 2'd2,
+    NBI_TRACKING  = 2'd3
+  } nbi_state_t;
+
   typedef struct packed {
     logic adc_gap;
     logic gain_changed;
     logic [GAIN_W-1:0] gain;
     logic [SEG_MAX-1:0][BLANK_W-1:0] blanked;
     logic signed [SLIP_W-1:0] slip;
+    nbi_state_t nbi_state;
+    logic signed [NCO_W-1:0] nbi_freq;
     logic idle;
   } fe_evt_t;
 
