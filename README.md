@@ -146,8 +146,6 @@ failing.
   within a fraction of a bin of the true offset, the aligner never moves,
   and the offset part of use case 1 and all of use case 3 have not been run.
   Design review findings 3, 4, 6, 10 and 13 are open for that reason.
-- `RES_FREQ` is captured at confirmation and reads zero. It must be captured
-  at the SFD match once the estimate exists.
 - The timestamp's aligner terms are built in `cuwb_fp` but have never been
   exercised, because the aligner does not move. Their sign in the first-path
   chapter (mean fraction minus the RMARKER fraction) is the opposite of the
@@ -156,9 +154,7 @@ failing.
 - In Verilator the list of the 8 strongest lags inside `cuwb_acq` ends with
   all entries equal to one lag, which points at the per-entry shifts in its
   loop. The list is not used at any port yet.
-- The interferer notch has fixed parameters and no register fields, its
-  detection is not visible to firmware, and no top-level case has an
-  interferer or saturation bursts.
+- No top-level case has saturation bursts.
 - With an odd STS window an inserted chip also drops the second sample of
   the chip before it (`doc/units/sts_corr.rst`).
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
@@ -178,5 +174,5 @@ failing.
   but a whole-unit `eqy` proof did not finish in the time given to it. The
   proof of m02 holds only while the acquisition sends no NCO control, and must
   be revisited when the carrier loop lands.
-- `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
-  unit testbenches repeat their scoreboard and random-number classes.
+- The three unit testbenches repeat their scoreboard and random-number
+  classes.
