@@ -157,6 +157,12 @@ failing.
 - No top-level case has saturation bursts.
 - With an odd STS window an inserted chip also drops the second sample of
   the chip before it (`doc/units/sts_corr.rst`).
+- Test case `los_l31_d4_registers`: the testbench's register list does not
+  yet hold `NBI_CFG` (0x070) and `RES_NBI` (0x140), so it expects an error on
+  both addresses.
+- Test case `regs_check`: the register dump of `los_l31_d4_registers` lacks
+  `NBI_CFG` and `RES_NBI` for the same reason, and `RES_NBI` is not yet
+  compared with the model.
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). Synthesis
