@@ -233,19 +233,19 @@ def run(args, root):
 
     def one(row):
         work = args.build / row['id']
-        if row['test'] in broken:
-            return row, 'error'
         if apply(root, row, work) is None:
             return row, 'gone'
         return row, run_test(root, row, work, args.timeout)
 
+    # the rows start while the baselines still run, and a failed baseline overrides their verdicts
+    tests = sorted({r['test'] for r in rows})
+    groups = [[t] for t in tests if t.startswith('test-unit-')]
+    groups += [[t for t in tests if not t.startswith('test-unit-')]]
     with ThreadPoolExecutor(args.jobs) as pool:
-        tests = sorted({r['test'] for r in rows})
-        groups = [[t] for t in tests if t.startswith('test-unit-')]
-        groups += [[t for t in tests if not t.startswith('test-unit-')]]
-        broken = {test for group in pool.map(baseline, filter(None, groups)) for test, verdict in group
-                  if verdict != 'survived'}
-        results = list(pool.map(one, rows))
+        baselines = pool.map(baseline, filter(None, groups))
+        results = pool.map(one, rows)
+        broken = {test for group in baselines for test, verdict in group if verdict != 'survived'}
+        results = [(row, 'error' if row['test'] in broken else verdict) for row, verdict in results]
 
     passed = sum(verdict == 'killed' for _, verdict in results)
     failed = sum(verdict not in ('killed', 'equivalent', 'waived') for _, verdict in results)
