@@ -146,8 +146,6 @@ failing.
   within a fraction of a bin of the true offset, the aligner never moves,
   and the offset part of use case 1 and all of use case 3 have not been run.
   Design review findings 3, 4, 6, 10 and 13 are open for that reason.
-- `RES_FREQ` is captured at confirmation and reads zero. It must be captured
-  at the SFD match once the estimate exists.
 - The timestamp's aligner terms are built in `cuwb_fp` but have never been
   exercised, because the aligner does not move. Their sign in the first-path
   chapter (mean fraction minus the RMARKER fraction) is the opposite of the
@@ -165,6 +163,18 @@ failing.
   rows m15 to m18 are killed by those mismatches and show nothing. The `eqy`
   proof of m17 passes on the new hand-off stage when run by hand as
   `scripts/mutants.py` runs it (827 s).
+- In Verilator the list of the 8 strongest lags inside `cuwb_acq` ends with
+  all entries equal to one lag, which points at the per-entry shifts in its
+  loop. The list is not used at any port yet.
+- No top-level case has saturation bursts.
+- With an odd STS window an inserted chip also drops the second sample of
+  the chip before it (`doc/units/sts_corr.rst`).
+- Test case `los_l31_d4_registers`: the testbench's register list does not
+  yet hold `NBI_CFG` (0x070) and `RES_NBI` (0x140), so it expects an error on
+  both addresses.
+- Test case `regs_check`: the register dump of `los_l31_d4_registers` lacks
+  `NBI_CFG` and `RES_NBI` for the same reason, and `RES_NBI` is not yet
+  compared with the model.
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). Synthesis
@@ -200,3 +210,5 @@ failing.
 - `scripts/mutants.py` is about 1,100 lines, long for a script, and
   `dv/unit/fp/tb_fp.sv` still repeats the scoreboard, random-number and
   watchdog code of `dv/unit/common/cuwb_unit_pkg.sv`.
+- The three unit testbenches repeat their scoreboard and random-number
+  classes.
