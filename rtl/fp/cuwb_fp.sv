@@ -336,9 +336,9 @@ module cuwb_fp
       mean_r <= (SUBTAP_W + 1)'(mean_quo);
     end
     frac_term_r <= $signed(
-        {1'b0, mean_r}
-    ) - $signed(
         (SUBTAP_W + 2)'(((FRAC_W + 1)'(i_feed_evt.frac_rmarker) + (FRAC_W + 1)'(2)) >> 2)
+    ) - $signed(
+        {1'b0, mean_r}
     );
   end
 
