@@ -436,7 +436,7 @@ two wait states.
    * - 0x064
      - FP_CFG
      - RW
-     - 7:0 NOISE_FACTOR (reset 0x60), 15:8 PEAK_FRAC (reset 0x04), 21:16 QUANTILE (reset 32), 26:24 RUN_LEN (reset 2)
+     - 7:0 NOISE_FACTOR (reset 0xB0), 15:8 PEAK_FRAC (reset 0x04), 21:16 QUANTILE (reset 32), 26:24 RUN_LEN in tap pairs (reset 1)
    * - 0x068
      - FP_CONS
      - RW

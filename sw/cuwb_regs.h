@@ -149,7 +149,7 @@
 
 /* first path */
 #define CUWB_FP_CFG_OFFSET                  0x064u
-#define CUWB_FP_CFG_RESET                   0x02200460u
+#define CUWB_FP_CFG_RESET                   0x012004B0u
 #define CUWB_FP_CFG_NOISE_FACTOR_SHIFT      0u
 #define CUWB_FP_CFG_NOISE_FACTOR_MASK       0x000000FFu
 #define CUWB_FP_CFG_PEAK_FRAC_SHIFT         8u

@@ -93,6 +93,17 @@ compared. The value of a code is
 ``pack(x)`` denotes this conversion below. The results ``fp_pow``,
 ``peak_pow`` and ``noise`` are codes in this format.
 
+For a code with fields ``E`` and ``M``, ``mant = M`` and ``sh = 0`` if
+``E = 0``, otherwise ``mant = 1024 + M`` and ``sh = E - 1``, so that
+``lin = mant << sh``. The base-2 logarithm of a code is
+
+``LG(E, M) = 64*E + T[M >> 4]``, with
+``T[n] = floor(64 * log2(1 + (2n + 1) / 128) + 0.5)`` for ``n`` from 0 to 63.
+
+``LG`` is 13 bits wide and equals ``64 * (log2 x - 9)`` up to table error for
+codes with ``E >= 1``. For ``E = 0`` it overstates small powers, which arise
+only from inputs near zero. ``LG`` never decreases as the code grows.
+
 Pass geometry
 -------------
 
@@ -180,13 +191,39 @@ Threshold
 
 ``NOISE_FACTOR`` is unsigned with three fraction bits (1/8 step) and applies to
 the quantile, not to the mean. ``PEAK_FRAC`` is unsigned in units of 1/256.
+The search compares ``thr`` with tap-pair powers, and the ``no_fp`` rule
+compares it with ``peak_pow``.
 
 Search
 ------
 
-#. ``above[i]`` is set when ``i < SL`` and ``span[i] >= thr``.
+The search tests the power of adjacent tap pairs. A path between two taps
+spreads its energy over both of them. Wherever the path falls, its larger
+pair holds 1.3 to 1.5 times the peak power of the pulse, so a pair crosses the
+threshold where each of its taps alone would not.
+
+The pair ``i`` is formed from ``span[i]`` and ``span[i+1]`` for ``i`` from 0 to
+``SL - 1``. The neighbour of the last pair (``span[SL]``, and tap 256 for an
+STS pass) counts as code 0, so ``pair[SL-1] = span[SL-1]``. There is no pair
+ahead of tap 0. With ``hi`` the larger and ``lo`` the smaller of the two codes
+(either when they are equal),
+
+.. code-block:: text
+
+   sum     = mant(hi) + (mant(lo) >> (sh(hi) - sh(lo)))
+   pair[i] = pack(sum << sh(hi))
+
+The smaller power is truncated to the step of the larger before the add, and
+``sum`` is at most 4,094 (12 bits). ``pack`` of the sum has the exponent field
+``E(hi)``, or ``E(hi) + 1`` when the add carries into the next octave. A pair
+whose exponent field would exceed 63 saturates to 0xFFFF, which powers below
+2^54 never reach.
+
+#. ``above[i]`` is set when ``i < SL`` and ``pair[i] >= thr``.
 #. ``run[i]`` is set when ``i <= pk`` and ``above`` is set at every index from
    ``i`` to ``i + RUN_LEN - 1``. An index of 256 or more counts as not set.
+   ``RUN_LEN`` therefore counts overlapping pairs, and a run of ``n`` pairs
+   covers ``n + 1`` taps.
 #. The run start ``s`` is the lowest ``i`` with ``run[i]`` set.
 #. ``no_fp`` is set when ``peak_pow < thr`` or no ``run[i]`` is set.
 #. ``desc[i]`` is set when ``i = SL - 1`` or ``span[i+1] <= span[i]``. The
@@ -194,35 +231,33 @@ Search
    top of the rising edge that starts at the run. It never lies beyond
    ``pk``.
 
-The first-path power is ``fp_pow = span[j]``.
+The run start can be the noise tap just ahead of a path, because the pair
+that crosses contains the path's first tap. The local-maximum step then moves
+``j`` onto the path. The first-path power is ``fp_pow = span[j]``.
 
 Sub-tap interpolation
 ---------------------
 
-A parabola through the linear powers ``a = span[j-1]``, ``b = span[j]`` and
-``c = span[j+1]`` gives the offset ``(c - a) / (2 * (2b - a - c))`` of its
-vertex from tap ``j``. The arithmetic is done on the mantissas of ``a``, ``b``
-and ``c`` aligned to the exponent of ``b``. For a code with fields ``E`` and
-``M``, ``mant = M`` and ``sh = 0`` if ``E = 0``, otherwise ``mant = 1024 + M``
-and ``sh = E - 1``.
+A parabola through the logarithms of the powers ``a = span[j-1]``,
+``b = span[j]`` and ``c = span[j+1]`` gives the offset of its vertex from tap
+``j``. A fit on the logarithms is exact for a Gaussian lobe, and at 15 dB SNR
+it places more first paths within 0.3 ns than a fit on linear powers (see the
+default study in the accuracy runs document).
 
-#. ``s_b`` is ``sh`` of ``b``. For each of ``a``, ``b`` and ``c``,
-   ``v = mant >> (s_b - sh)``. The codes of ``a`` and ``c`` never exceed that
-   of ``b``, so the shift is not negative, and ``v_b`` is exact.
-#. ``den = 2*v_b - v_a - v_c`` and ``mag = |v_c - v_a|``. ``den`` is at least
-   1 because ``v_a < v_b`` and ``v_c <= v_b``.
-#. ``q = floor((64*mag + den) / (2*den))``, between 0 and 32.
-#. ``pos = 64*j + q`` if ``v_c >= v_a``, otherwise ``pos = 64*j - q``.
+#. ``La = LG(a)``, ``Lb = LG(b)`` and ``Lc = LG(c)``.
+#. If ``La > Lb`` or ``Lc > Lb``, ``q = 32``.
+#. Otherwise ``den = 2*Lb - La - Lc`` and ``mag = |Lc - La|``, so that
+   ``mag <= den``, and ``q = floor((64*mag + den) / (2*den))``, between 0
+   and 32. When ``den`` is zero, ``q = 0``.
+#. ``pos = 64*j + q`` if ``Lc >= La``, otherwise ``pos = 64*j - q``.
 
-At the first tap of the span the missing neighbour counts as zero
-(``a = 0`` when ``j = 0``), because the taps ahead of a first path hold only
-noise, so a path on tap 0 is still interpolated. At the last tap
-(``j = SL - 1``) the interpolation is skipped and ``pos = 64*j``, because the
-missing tap after it can be the larger one. When ``a``, ``b`` and ``c`` are
-all zero (only possible with a zero threshold), ``den`` is zero and
-``q = 0``. The STS first path is ``fp_tap = floor(pos / 64)`` and
-``fp_frac = pos mod 64``, so that its position is ``fp_tap + fp_frac / 64``
-taps (1/64 tap is 15.65 ps).
+``c`` never exceeds ``b``, and ``a`` exceeds ``b`` only when the truncation of
+a pair lets a run start at ``j`` behind a larger tap. At the first and last
+taps of the span (``j = 0`` or ``j = SL - 1``) the interpolation is skipped
+and ``pos = 64*j``, because the missing neighbour can be the larger one. The
+STS first path is ``fp_tap = floor(pos / 64)`` and ``fp_frac = pos mod 64``,
+so that its position is ``fp_tap + fp_frac / 64`` taps (1/64 tap is
+15.65 ps).
 
 Preamble result
 ---------------
@@ -280,14 +315,9 @@ Consistency
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``.
 
 Quality
-   The first-path SNR in quarter-dB. With ``LG(E, M) = 64*E + T[M >> 4]``,
-   ``D = LG(fp_pow) - LG(noise)`` and
+   The first-path SNR in quarter-dB. With ``D = LG(fp_pow) - LG(noise)``,
    ``quality = max(0, (771 * D + 2048) >> 12)`` (arithmetic shift). The
-   table entry is ``T[n] = floor(64 * log2(1 + (2n + 1) / 128) + 0.5)`` for
-   ``n`` from 0 to 63. ``LG`` is ``64 * (log2 x - 9)`` up to table error for
-   codes with ``E >= 1``. For ``E = 0`` it overstates small powers, which
-   arise only from inputs near zero. The factor 771 is
-   ``round(4096 * 4 * 10 * log10(2) / 64)``.
+   factor 771 is ``round(4096 * 4 * 10 * log10(2) / 64)``.
 
 When ``no_fp`` is set, ``fp_tap``, ``fp_frac``, ``fp_pow``, ``quality`` and
 ``ts_rel`` are zero.
@@ -347,9 +377,9 @@ Configuration
      - Scale
      - Meaning
    * - ``NOISE_FACTOR``
-     - 0x60
+     - 0xB0
      - 1/8
-     - noise threshold over the noise quantile (12.0)
+     - noise threshold over the noise quantile (22.0)
    * - ``PEAK_FRAC``
      - 0x04
      - 1/256
@@ -359,9 +389,9 @@ Configuration
      - 1/64
      - noise quantile (the median)
    * - ``RUN_LEN``
-     - 2
-     - taps
-     - consecutive taps at or above the threshold, 1 to 7
+     - 1
+     - pairs
+     - consecutive tap pairs at or above the threshold, 1 to 7
    * - ``CONS_TAPS``
      - 8
      - taps
@@ -372,15 +402,21 @@ Configuration
      - least accepted STS power at the preamble first path, relative to ``fp_pow``
 
 The reset values follow from white Gaussian noise, where a tap power is
-exponential with mean ``m`` and median ``0.69 m``. The default threshold is
-``12.0 * 0.69 m = 8.3 m``. The STS taps of different indices use disjoint
-samples and are independent, so a run of two noise taps above it appears
-among the 255 run positions with probability ``255 * exp(-16.6)``, about
-1.6e-5 per packet. A noise estimate 1.5 dB low still keeps this under 0.3%.
-A first path at 15 dB SNR lies 5.8 dB above the default threshold. The peak
-fraction of -18.1 dB lies 6 dB below a first path 12 dB under the strongest
-path. ``CONS_POW`` of -6 dB tolerates a preamble first path one tap off the
-STS local maximum.
+exponential with mean ``m`` and the STS taps of different indices are
+independent. The power of a pair then exceeds ``x * m`` with probability
+``exp(-x) * (1 + x)``. At most 1% of noise-only packets may report a first
+path. The defaults aim at 0.1% per packet, which leaves room for packets lost
+before the STS, and spread over the 255 pair positions of the span this is
+4e-6 per position, reached at ``x = 15.4``. The quantile estimate has an
+expectation of ``0.717 m``, so the default threshold is ``22.0 * 0.717 m =
+15.8 m`` (2.3e-6 per position). With the spread of the estimate and the
+search limit at the peak, 400,000 simulated noise-only CIRs gave 5.6e-4 per
+packet. The pair of a first path at 15 dB SNR holds 1.3 to 1.5 times its
+peak power of ``31.6 m``, 4.2 dB or more above the default threshold. A run of
+two pairs adds nothing against noise, because one large noise tap sets both
+pairs, so ``RUN_LEN`` is 1. The peak fraction of -18.1 dB lies 6 dB below a
+first path 12 dB under the strongest path. ``CONS_POW`` of -6 dB tolerates a
+preamble first path one tap off the STS local maximum.
 
 Timing
 ------

@@ -91,10 +91,10 @@ package cuwb_csr_pkg;
       blank_hold: 8'd4,
       drift_ratio: 16'h2000,
       rel_frac: 8'h80,
-      noise_factor: 8'h60,
+      noise_factor: 8'hB0,
       peak_frac: 8'h04,
       quantile: 6'd32,
-      run_len: 3'd2,
+      run_len: 3'd1,
       cons_taps: 8'd8,
       cons_pow: 8'h40,
       rx_timeout: '0
