@@ -3,7 +3,6 @@ module cuwb_fp_eval
 #(
     localparam int CODE_W = 16,
     localparam int MANT_W = 10,
-    localparam int EXP_W = CODE_W - MANT_W,
     localparam int BINS = 64,
     localparam int BIN_W = $clog2(BINS),
     localparam int CNT_W = 10,
@@ -77,105 +76,107 @@ module cuwb_fp_eval
   } tag_e;
 
   localparam int QUALITY_SCALE = 771;
+  localparam int HALF_TAP = 32;
 
-  state_e                     state_r;
-  state_e                     state_nxt;
-  logic                       sts_r;
-  logic                       done_r;
-  logic                       pre_valid_r;
-  logic                       pre_found_r;
-  logic        [   LAG_W-1:0] pre_tap_r;
+  state_e                                 state_r;
+  state_e                                 state_nxt;
+  logic                                   sts_r;
+  logic                                   done_r;
+  logic                                   pre_valid_r;
+  logic                                   pre_found_r;
+  logic        [   LAG_W-1:0]             pre_tap_r;
 
   // quantile
-  logic        [   CNT_W-1:0] rank_r;
-  logic        [    BINS-1:0] above_rank_r;
-  logic        [   BIN_W-1:0] bin_nxt;
-  logic        [   BIN_W-1:0] bin_r;
-  logic        [   CNT_W-1:0] bin_hi_r;
-  logic        [   CNT_W-1:0] bin_lo_r;
-  logic        [   CNT_W-1:0] bin_cnt_r;
-  logic        [   CNT_W-1:0] bin_rank_r;
-  logic        [  CODE_W-1:0] noise_r;
+  logic        [   CNT_W-1:0]             rank_r;
+  logic        [    BINS-1:0]             above_rank_r;
+  logic        [   BIN_W-1:0]             bin_nxt;
+  logic        [   BIN_W-1:0]             bin_r;
+  logic        [   CNT_W-1:0]             bin_hi_r;
+  logic        [   CNT_W-1:0]             bin_lo_r;
+  logic        [   CNT_W-1:0]             bin_cnt_r;
+  logic        [   CNT_W-1:0]             bin_rank_r;
+  logic        [  CODE_W-1:0]             noise_r;
 
   // threshold and search
-  logic        [  CODE_W-1:0] thr_peak_r;
-  logic        [  CODE_W-1:0] thr_noise_r;
-  logic        [  CODE_W-1:0] thr_r;
-  logic        [    NTAP-1:0] desc_r;
-  logic        [    NTAP-1:0] above_r;
-  logic        [    NTAP-1:0] run_nxt;
-  logic        [    NTAP-1:0] run_r;
-  logic        [    NTAP-1:0] cand_r;
-  logic                       peak_below_r;
-  logic                       found_r;
-  logic        [   TAP_W-1:0] run_idx_r;
-  logic        [   TAP_W-1:0] fp_idx_r;
-  logic                       no_fp;
+  logic        [  CODE_W-1:0]             thr_peak_r;
+  logic        [  CODE_W-1:0]             thr_noise_r;
+  logic        [  CODE_W-1:0]             thr_r;
+  logic        [    NTAP-1:0]             desc_r;
+  logic        [    NTAP-1:0]             above_r;
+  logic        [    NTAP-1:0]             run_nxt;
+  logic        [    NTAP-1:0]             run_r;
+  logic        [    NTAP-1:0]             cand_r;
+  logic                                   peak_below_r;
+  logic                                   found_r;
+  logic        [   TAP_W-1:0]             run_idx_r;
+  logic        [   TAP_W-1:0]             fp_idx_r;
+  logic                                   no_fp;
+
+  // tap pairs
+  logic        [    NTAP-1:0][CODE_W-1:0] pair;
 
   // interpolation
-  logic        [  CODE_W-1:0] left_r;
-  logic        [  CODE_W-1:0] mid_r;
-  logic        [  CODE_W-1:0] right_r;
-  logic                       last_r;
-  logic        [   EXP_W-1:0] mid_shift;
-  logic        [    MANT_W:0] left_v_r;
-  logic        [    MANT_W:0] mid_v_r;
-  logic        [    MANT_W:0] right_v_r;
-  logic        [  MANT_W+1:0] outer_sum_r;
-  logic signed [  MANT_W+1:0] slope_r;
-  logic        [  MANT_W+2:0] den_r;
-  logic        [    MANT_W:0] mag_r;
-  logic                       rising_r;
-  logic        [   POS_W-1:0] pos_r;
+  // the log table reads only the top mantissa bits of the neighbours
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  CODE_W-1:0]             left_r;
+  logic        [  CODE_W-1:0]             right_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  CODE_W-1:0]             mid_r;
+  logic                                   edge_r;
+  logic        [    LG_W-1:0]             lg_left;
+  logic        [    LG_W-1:0]             lg_right;
+  logic        [    LG_W-1:0]             left_lg_r;
+  logic        [    LG_W-1:0]             mid_lg_r;
+  logic        [    LG_W-1:0]             right_lg_r;
+  logic        [      LG_W:0]             outer_sum_r;
+  logic signed [      LG_W:0]             slope_r;
+  logic                                   clamp_r;
+  logic signed [    LG_W+1:0]             den_r;
+  logic        [    LG_W-1:0]             mag_r;
+  logic                                   rising_r;
+  logic        [SUBTAP_W-1:0]             step;
+  logic        [   POS_W-1:0]             pos_r;
 
   // result terms
-  logic signed [  BASE_W-1:0] ts_base_r;
-  logic signed [  BASE_W-1:0] ts_sample_r;
-  logic signed [SUBTAP_W+2:0] ts_frac_r;
-  logic signed [  BASE_W-1:0] ts_whole_r;
-  logic signed [     POS_W:0] cons_dist_r;
-  logic        [   POS_W-1:0] cons_mag_r;
-  logic        [    LG_W-1:0] lg_fp;
-  logic        [    LG_W-1:0] lg_noise;
-  logic        [    LG_W-1:0] lg_fp_r;
-  logic        [    LG_W-1:0] lg_noise_r;
-  logic signed [      LG_W:0] lg_diff_r;
-  logic signed [   LG_W+11:0] quality_prod_r;
-  logic signed [   LG_W+11:0] quality_round;
-  logic        [        15:0] quality_r;
-  logic        [  CODE_W-1:0] cons_thr_r;
-  fp_res_t                    res_r;
+  logic signed [  BASE_W-1:0]             ts_base_r;
+  logic signed [  BASE_W-1:0]             ts_sample_r;
+  logic signed [SUBTAP_W+2:0]             ts_frac_r;
+  logic signed [  BASE_W-1:0]             ts_whole_r;
+  logic signed [     POS_W:0]             cons_dist_r;
+  logic        [   POS_W-1:0]             cons_mag_r;
+  logic        [    LG_W-1:0]             lg_fp;
+  logic        [    LG_W-1:0]             lg_noise;
+  logic        [    LG_W-1:0]             lg_fp_r;
+  logic        [    LG_W-1:0]             lg_noise_r;
+  logic signed [      LG_W:0]             lg_diff_r;
+  logic signed [   LG_W+11:0]             quality_prod_r;
+  logic signed [   LG_W+11:0]             quality_round;
+  logic        [        15:0]             quality_r;
+  logic        [  CODE_W-1:0]             cons_thr_r;
+  fp_res_t                                res_r;
 
   // shared units
-  logic                       scale_valid;
-  logic        [  CODE_W-1:0] scale_code;
-  logic        [         7:0] scale_factor;
-  logic                       scale_fine;
-  tag_e                       scale_tag;
-  logic                       scale_out_valid;
-  logic        [  CODE_W-1:0] scale_out_code;
-  logic        [         1:0] scale_out_tag;
-  logic                       div_start;
-  logic        [        17:0] div_num;
-  logic        [        12:0] div_den;
-  logic                       div_valid;
-  logic        [         8:0] div_quo;
-  logic                       enc_valid;
-  logic        [    NTAP-1:0] enc_bits;
-  logic                       enc_out_valid;
-  logic                       enc_found;
-  logic        [   TAP_W-1:0] enc_index;
+  logic                                   scale_valid;
+  logic        [  CODE_W-1:0]             scale_code;
+  logic        [         7:0]             scale_factor;
+  logic                                   scale_fine;
+  tag_e                                   scale_tag;
+  logic                                   scale_out_valid;
+  logic        [  CODE_W-1:0]             scale_out_code;
+  logic        [         1:0]             scale_out_tag;
+  logic                                   div_start;
+  logic        [        18:0]             div_num;
+  logic        [        14:0]             div_den;
+  logic                                   div_valid;
+  logic        [         8:0]             div_quo;
+  logic                                   enc_valid;
+  logic        [    NTAP-1:0]             enc_bits;
+  logic                                   enc_out_valid;
+  logic                                   enc_found;
+  logic        [   TAP_W-1:0]             enc_index;
 
-  function automatic logic [MANT_W:0] mantissa(input logic [CODE_W-1:0] code);
-    mantissa = {code[CODE_W-1:MANT_W] != '0, code[MANT_W-1:0]};
-  endfunction
-
-  function automatic logic [EXP_W-1:0] scale_shift(input logic [EXP_W-1:0] exponent);
-    scale_shift = (exponent == '0) ? '0 : exponent - EXP_W'(1);
-  endfunction
-
-  assign no_fp     = peak_below_r || !found_r;
-  assign mid_shift = scale_shift(mid_r[CODE_W-1:MANT_W]);
+  assign no_fp = peak_below_r || !found_r;
+  assign step  = clamp_r ? SUBTAP_W'(HALF_TAP) : SUBTAP_W'(div_quo);
 
   // sequence
   always_comb begin
@@ -265,7 +266,7 @@ module cuwb_fp_eval
     endcase
   end
 
-  // runs of run_len taps at or above the threshold, starting at or before the peak
+  // runs of run_len pairs at or above the threshold, starting at or before the peak
   always_comb begin
     for (int i = 0; i < NTAP; i++) begin
       run_nxt[i] = TAP_W'(i) <= i_peak_idx;
@@ -298,7 +299,7 @@ module cuwb_fp_eval
       end
       ST_ABOVE: begin
         for (int i = 0; i < NTAP; i++) begin
-          above_r[i] <= SPAN_W'(i) < i_span_len && i_span[i] >= thr_r;
+          above_r[i] <= SPAN_W'(i) < i_span_len && pair[i] >= thr_r;
         end
         peak_below_r <= i_peak < thr_r;
       end
@@ -325,36 +326,47 @@ module cuwb_fp_eval
     endcase
   end
 
-  // parabola through the neighbours, mantissas aligned to the middle tap
+  // tap-pair powers, built while the noise floor is found
+  cuwb_fp_pair u_pair (
+      .i_clk     (i_clk),
+      .i_order   (state_r == ST_RANK),
+      .i_add     (state_r == ST_BIN_CMP),
+      .i_span    (i_span),
+      .i_span_len(i_span_len),
+      .o_pair    (pair)
+  );
+
+  // parabola through the log powers of the neighbours
   always_ff @(posedge i_clk) begin
     case (state_r)
       ST_READ: begin
         left_r  <= (fp_idx_r == '0) ? '0 : i_span[fp_idx_r-TAP_W'(1)];
         mid_r   <= i_span[fp_idx_r];
         right_r <= (fp_idx_r == '1) ? '0 : i_span[fp_idx_r+TAP_W'(1)];
-        last_r  <= SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
+        edge_r  <= fp_idx_r == '0 || SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
       end
       ST_NORM: begin
-        left_v_r  <= mantissa(left_r) >> (mid_shift - scale_shift(left_r[CODE_W-1:MANT_W]));
-        mid_v_r   <= mantissa(mid_r);
-        right_v_r <= mantissa(right_r) >> (mid_shift - scale_shift(right_r[CODE_W-1:MANT_W]));
+        left_lg_r  <= lg_left;
+        mid_lg_r   <= lg_fp;
+        right_lg_r <= lg_right;
       end
       ST_SUMS: begin
-        outer_sum_r <= left_v_r + right_v_r;
-        slope_r     <= $signed({1'b0, right_v_r}) - $signed({1'b0, left_v_r});
+        outer_sum_r <= (LG_W + 1)'(left_lg_r) + (LG_W + 1)'(right_lg_r);
+        slope_r     <= $signed({1'b0, right_lg_r}) - $signed({1'b0, left_lg_r});
+        clamp_r     <= left_lg_r > mid_lg_r || right_lg_r > mid_lg_r;
       end
       ST_DEN: begin
-        den_r    <= {mid_v_r, 1'b0} - outer_sum_r;
-        mag_r    <= slope_r[MANT_W+1] ? (MANT_W + 1)'(-slope_r) : slope_r[MANT_W:0];
-        rising_r <= !slope_r[MANT_W+1];
+        den_r    <= $signed({1'b0, mid_lg_r, 1'b0}) - $signed({1'b0, outer_sum_r});
+        mag_r    <= slope_r[LG_W] ? LG_W'(-slope_r) : slope_r[LG_W-1:0];
+        rising_r <= !slope_r[LG_W];
       end
       ST_POS: begin
-        if (no_fp || last_r) begin
+        if (no_fp || edge_r) begin
           pos_r <= {fp_idx_r, SUBTAP_W'(0)};
         end else if (rising_r) begin
-          pos_r <= {fp_idx_r, SUBTAP_W'(0)} + POS_W'(div_quo);
+          pos_r <= {fp_idx_r, SUBTAP_W'(0)} + POS_W'(step);
         end else begin
-          pos_r <= {fp_idx_r, SUBTAP_W'(0)} - POS_W'(div_quo);
+          pos_r <= {fp_idx_r, SUBTAP_W'(0)} - POS_W'(step);
         end
       end
       default: ;
@@ -387,6 +399,18 @@ module cuwb_fp_eval
       .i_exponent(mid_r[CODE_W-1:MANT_W]),
       .i_mant_top(mid_r[MANT_W-1:MANT_W-6]),
       .o_log2(lg_fp)
+  );
+
+  cuwb_fp_log2 u_log2_left (
+      .i_exponent(left_r[CODE_W-1:MANT_W]),
+      .i_mant_top(left_r[MANT_W-1:MANT_W-6]),
+      .o_log2(lg_left)
+  );
+
+  cuwb_fp_log2 u_log2_right (
+      .i_exponent(right_r[CODE_W-1:MANT_W]),
+      .i_mant_top(right_r[MANT_W-1:MANT_W-6]),
+      .o_log2(lg_right)
   );
 
   cuwb_fp_log2 u_log2_noise (
@@ -453,25 +477,25 @@ module cuwb_fp_eval
   always_comb begin
     div_start = 1'b0;
     div_num   = '0;
-    div_den   = 13'd1;
+    div_den   = 15'd1;
     if (state_r == ST_NOISE_DIV) begin
       div_start = 1'b1;
       if (bin_cnt_r != '0) begin
-        div_num = {7'd0, bin_rank_r, 1'b1} << 8;
-        div_den = 13'(bin_cnt_r);
+        div_num = 19'({bin_rank_r, 1'b1}) << 8;
+        div_den = 15'(bin_cnt_r);
       end
     end else if (state_r == ST_FRAC_DIV) begin
       div_start = 1'b1;
-      if (!no_fp && !last_r && den_r != '0) begin
-        div_num = {1'b0, mag_r, 6'd0} + 18'(den_r);
-        div_den = {den_r[MANT_W+1:0], 1'b0};
+      if (!no_fp && !edge_r && !clamp_r && den_r != '0) begin
+        div_num = {mag_r, 6'd0} + 19'(den_r[LG_W:0]);
+        div_den = {den_r[LG_W:0], 1'b0};
       end
     end
   end
 
   cuwb_fp_div #(
-      .NUM_W(18),
-      .DEN_W(13),
+      .NUM_W(19),
+      .DEN_W(15),
       .QUO_W(9)
   ) u_div (
       .i_clk  (i_clk),
@@ -553,9 +577,10 @@ module cuwb_fp_eval
   property p_fp_before_peak;
     @(posedge i_clk) disable iff (!i_rst_n) state_r == ST_READ && !no_fp |-> fp_idx_r <= i_peak_idx;
   endproperty
-  property p_den_positive;
+  property p_den_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_FRAC_DIV && !no_fp && !last_r |-> !den_r[MANT_W+2];
+      state_r == ST_FRAC_DIV && !no_fp && !edge_r && !clamp_r
+      |-> !den_r[LG_W+1] && (LG_W + 1)'(mag_r) <= den_r[LG_W:0];
   endproperty
   property p_noise_in_bin;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -565,8 +590,8 @@ module cuwb_fp_eval
   assert property (p_start_when_idle);
   a_fp_before_peak :
   assert property (p_fp_before_peak);
-  a_den_positive :
-  assert property (p_den_positive);
+  a_den_in_range :
+  assert property (p_den_in_range);
   a_noise_in_bin :
   assert property (p_noise_in_bin);
 `endif

@@ -108,10 +108,10 @@ package tb_fp_pkg;
     int seg_len = 16;
     int win_pre = 32;
     int sts_offset = 0;
-    int noise_factor = 'h60;
+    int noise_factor = 'hB0;
     int peak_frac = 'h04;
     int quantile = 32;
-    int run_len = 2;
+    int run_len = 1;
     int cons_taps = 8;
     int cons_pow = 'h40;
     int rel_frac = 'h80;
@@ -133,10 +133,10 @@ package tb_fp_pkg;
       seg_len = random.chance(50) ? 16 : random.range(16, 256);
       win_pre = random.chance(50) ? 32 : random.range(0, 255);
       sts_offset = random.range(0, 1 << 19);
-      noise_factor = random.chance(50) ? 'h60 : random.range(8, 255);
+      noise_factor = random.chance(50) ? 'hB0 : random.range(8, 255);
       peak_frac = random.chance(50) ? 'h04 : random.range(0, 255);
       quantile = random.chance(50) ? 32 : random.range(0, 63);
-      run_len = random.chance(50) ? 2 : random.range(1, 7);
+      run_len = random.chance(50) ? 1 : random.range(1, 7);
       cons_taps = random.chance(50) ? 8 : random.range(0, 255);
       cons_pow = random.chance(50) ? 'h40 : random.range(0, 255);
     endfunction
@@ -383,7 +383,7 @@ package tb_fp_pkg;
       r.ts_rel = cuwb_model_fp_result(FP_TS_REL);
 
       // the timestamp formula again, as a check on the model
-      ft = longint'((longint'(frac_sum) + 128 * units) / (256 * units)) - longint'((frac_rmarker + 2) / 4);
+      ft = longint'((frac_rmarker + 2) / 4) - longint'((longint'(frac_sum) + 128 * units) / (256 * units));
       sample = longint'(win_base) - 2 * longint'(cfg.sts_offset) + r.fp_tap + slip_latched;
       formula = r.no_fp ? 0 : 64 * sample + r.fp_frac + ft;
       formula = longint'(signed'(formula[TS_W-1:0]));
