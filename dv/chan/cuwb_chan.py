@@ -73,6 +73,9 @@ DEFAULTS = {
     "sfd_timeout": 256,
     "decoy_psr": 0,
     "decoy_gap_chips": 0,
+    "sat_bursts": 1,
+    "sat_len": 64,
+    "sat_db": 10.0,
 }
 
 # written only when a case sets one of their fields
@@ -110,8 +113,8 @@ def read_case(path):
 
 
 def streams(seed):
-    children = np.random.SeedSequence(seed).spawn(7)
-    names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer"]
+    children = np.random.SeedSequence(seed).spawn(8)
+    names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer", "burst"]
     return {name: np.random.default_rng(child) for name, child in zip(names, children)}
 
 
@@ -333,6 +336,30 @@ def quantise(signal, scale):
     return re, im, clipped
 
 
+def segment_list(value, count):
+    if value in (None, ""):
+        return []
+    if isinstance(value, (int, float)):
+        return [int(value)]
+    if value == "all":
+        return list(range(count))
+    return [int(item) for item in str(value).split(",") if item.strip()]
+
+
+def saturation_bursts(case, first_sts, first_delay, ratio, rng):
+    seg_chips = SEG_UNIT * case["seg_len"]
+    length = case["sat_len"]
+    starts = []
+    for segment in segment_list(case.get("sat_segments"), case["seg_count"]):
+        if not 0 <= segment < case["seg_count"]:
+            raise ValueError(f"sat_segments names segment {segment} of a {case['seg_count']}-segment packet")
+        base = first_sts + segment * (seg_chips + case["gap"])
+        lo = int(np.ceil((2 * base + first_delay) / ratio))
+        hi = int(np.floor((2 * (base + seg_chips) + first_delay) / ratio)) - length
+        starts.extend(sorted(int(v) for v in rng.integers(lo, hi + 1, size=case["sat_bursts"])))
+    return starts
+
+
 # register image
 
 def pack_tern(values, words):
@@ -420,21 +447,42 @@ def generate(case, seed=None):
     fp_snr_post = 10 * np.log10(total_pulses * fp_power / noise_power)
     noise = np.sqrt(noise_power / 2) * (rng["noise"].standard_normal(len(clean)) + 1j * rng["noise"].standard_normal(len(clean)))
 
-    # continuous-wave interferer
+    # continuous-wave interferer, switched on at cw_start_chip from the rmarker
     tone_power = 0.0
-    if "cw_db" in case:
-        tone_power = noise_power * 10 ** (case["cw_db"] / 10)
+    tone_start = 0
+    if "cw_db" in case and "cw_sig_db" in case:
+        raise ValueError("cw_db and cw_sig_db both set")
+    if "cw_db" in case or "cw_sig_db" in case:
+        if "cw_db" in case:
+            tone_power = noise_power * 10 ** (case["cw_db"] / 10)
+        else:
+            tone_power = signal_power * 10 ** (case["cw_sig_db"] / 10)
         step = 2 * np.pi * case.get("cw_freq_mhz", 0.0) * 1e6 * SAMPLE_NS * 1e-9
         phase = 2 * np.pi * rng["interferer"].uniform()
-        clean = clean + np.sqrt(tone_power) * np.exp(1j * (step * np.arange(len(clean)) + phase))
+        if "cw_start_chip" in case:
+            tone_start = max(0, 2 * (rmarker + case["cw_start_chip"]))
+        tone = np.sqrt(tone_power) * np.exp(1j * (step * np.arange(len(clean)) + phase))
+        tone[:tone_start] = 0
+        clean = clean + tone
 
-    # rms target, lowered where sparse pulses would clip
-    peak = max(np.max(np.abs(clean.real)), np.max(np.abs(clean.imag)))
-    scale = min(case["adc_rms"] / np.sqrt((signal_power + noise_power + tone_power) / 2), case["adc_peak"] / peak)
-    re, im, clipped = quantise(clean + noise, scale)
+    # The gain is set on the preamble and held from confirmation, so an
+    # interferer that starts after the preamble is not in the gain target.
+    seen_power = tone_power if tone_start <= 2 * start_chip else 0.0
+    in_gain = clean[:tone_start] if tone_start > 2 * start_chip else clean
+    peak = max(np.max(np.abs(in_gain.real)), np.max(np.abs(in_gain.imag)))
+    scale = min(case["adc_rms"] / np.sqrt((signal_power + noise_power + seen_power) / 2), case["adc_peak"] / peak)
+
+    # saturating bursts, a constant envelope above full scale that clips every sample
+    ratio = 1.0 + case["ppm"] * 1e-6
+    first_sts = rmarker + case["sts_offset"]
+    burst_starts = saturation_bursts(case, first_sts, delays[0], ratio, rng["burst"])
+    burst = np.zeros(len(clean), dtype=complex)
+    level = ADC_MAX * 10 ** (case["sat_db"] / 20) / scale
+    for start in burst_starts:
+        burst[start:start + case["sat_len"]] = level * np.exp(2j * np.pi * rng["burst"].uniform())
+    re, im, clipped = quantise(clean + noise + burst, scale)
 
     # truth at the rmarker, in samples from sample 0
-    ratio = 1.0 + case["ppm"] * 1e-6
     strongest = int(np.argmax(np.abs(gains)))
     fp_sample = (2 * rmarker + delays[0]) / ratio
     peak_sample = (2 * rmarker + delays[strongest]) / ratio
@@ -447,7 +495,11 @@ def generate(case, seed=None):
     truth_extra = {}
     if tone_power:
         truth_extra["cw_db"] = f"{10 * np.log10(tone_power / noise_power):.2f}"
+        truth_extra["cw_sig_db"] = f"{10 * np.log10(tone_power / signal_power):.2f}"
         truth_extra["cw_rms"] = f"{np.sqrt(tone_power / 2) * scale:.4f}"
+        truth_extra["cw_start_sample"] = tone_start
+    if burst_starts:
+        truth_extra["sat_burst_samples"] = ",".join(str(v) for v in burst_starts)
     return {
         "case": case,
         "code": code,
