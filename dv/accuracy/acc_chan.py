@@ -14,6 +14,13 @@ PULSES_PER_UNIT = chan.SEG_UNIT // chan.PULSE_SPACING
 # post-correlation first-path SNR of every population
 FP_SNR_DB = 15.0
 
+# hostile input, on the ranging packets at 3 dB more SNR
+HOSTILE_KINDS = ("cw", "sat")
+HOSTILE_SNR_STEP_DB = 3.0
+CW_SIG_DB = 20.0
+CW_FREQ_MHZ_MAX = 200.0
+SAT_LEN = 64
+
 # packet and channel of the ranging population
 RANGING = {
     "code_len": 127,
@@ -58,6 +65,11 @@ def packet_case(kind, seed, ppm=0.0, index=0):
                     gap=spec["gap"], peak_delay_ns_min=spec["peak_ns"], peak_delay_ns_max=spec["peak_ns"])
     if kind in ("noise", "early", "latency"):
         case["fp_check"] = 0
+    draw = np.random.default_rng([seed, 0x3C])
+    if kind == "cw":
+        case.update(cw_sig_db=CW_SIG_DB, cw_freq_mhz=round(float(draw.uniform(-CW_FREQ_MHZ_MAX, CW_FREQ_MHZ_MAX)), 3))
+    if kind == "sat":
+        case.update(sat_segments=int(draw.integers(case["seg_count"])), sat_bursts=1, sat_len=SAT_LEN)
     return case
 
 
@@ -182,7 +194,11 @@ def generate(case, kind, folder, capture=None):
     attack = make_attack(case) if kind == "early" else None
     trial = dict(case, snr_db=0.0)
     first = run_generate(trial, kind, attack, None)
-    target = FP_SNR_DB if kind != "latency" else FP_SNR_DB + 15.0
+    target = FP_SNR_DB
+    if kind == "latency":
+        target += 15.0
+    if kind in HOSTILE_KINDS:
+        target += HOSTILE_SNR_STEP_DB
     snr_db = trial["snr_db"] + target - first_path_snr_db(case, first["truth"])
     final_case = dict(case, snr_db=round(snr_db, 6))
     result = run_generate(final_case, kind, attack, capture)
