@@ -23,9 +23,11 @@ EARLY_TARGET = 0.99
 LATENCY_MAX = 1024
 CIR_SIGMAS = 6.0
 
-SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000}
-FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY)}
-CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1}
+SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000}
+FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY), "cw": 2000,
+               "sat": 2000}
+CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0}
+RANGED = ("ranging",) + acc_chan.HOSTILE_KINDS
 
 SIM_TIMEOUT_S = 600
 MODEL_CHECKS = ("against the model", "result register", "CIR field", "CNT_FALSE_DET", "CNT_SFD_TO",
@@ -70,7 +72,7 @@ def model_lines(record, args):
 
 
 def parse_model(text):
-    out = {"sts": [], "win_base": None, "regs": {}}
+    out = {"sts": [], "win_base": None, "regs": {}, "notch_pair": None}
     for line in text.splitlines():
         fields = line.split()
         if len(fields) == 2 and fields[0] in MODEL_REGS:
@@ -85,6 +87,10 @@ def parse_model(text):
         if m:
             out["peak_index"] = int(m.group(1))
             out["thr"] = int(m.group(2), 16)
+        m = re.search(r"notch windows \d+ enabled from pair (-?\d+) frequency (-?\d+)", line)
+        if m:
+            out["notch_pair"] = int(m.group(1))
+            out["notch_freq"] = int(m.group(2))
         m = re.search(r"^fp_tap (\d+) fp_frac (\d+) pre_fp (\d+)", line)
         if m:
             out["fp_tap"] = int(m.group(1)) + int(m.group(2)) / 64
@@ -124,6 +130,25 @@ def cir_check(result, capture, model, case):
             "sigma": sigma, "peak": float(np.max(np.abs(reference))), "fit_gain": [fit.real, fit.imag]}
 
 
+def notch_suppression(stim, fe_path, case, truth):
+    # tone amplitude at the notch input and output over the STS samples, by projection on the known frequency
+    adc = np.loadtxt(os.path.join(stim, "adc.txt"), dtype=np.int64)
+    raw = np.empty(2 * len(adc), dtype=complex)
+    raw[0::2] = adc[:, 0] + 1j * adc[:, 1]
+    raw[1::2] = adc[:, 2] + 1j * adc[:, 3]
+    fe = np.fromfile(fe_path, dtype="<i2").astype(float).reshape(-1, 2)
+    out = fe[:, 0] + 1j * fe[:, 1]
+    lo = 2 * (int(truth["rmarker_chip"]) + case["sts_offset"])
+    hi = min(2 * (int(truth["last_sts_chip"]) + 1), len(out))
+    k = np.arange(lo, hi)
+    rotate = np.exp(-2j * np.pi * case["cw_freq_mhz"] * 1e6 * acc_ref.TAP_NS * 1e-9 * k)
+    tone_in = abs(np.mean(4 * raw[lo:hi] * rotate))
+    tone_out = abs(np.mean(out[lo:hi] * rotate))
+    floor = np.std(out[lo:hi]) / math.sqrt(hi - lo)
+    return {"suppression_db": 20 * math.log10(tone_in / max(tone_out, 1e-9)),
+            "floor_db": 20 * math.log10(tone_in / floor)}
+
+
 def run_packet(job):
     kind, seed, index = job["kind"], job["seed"], job["index"]
     case = acc_chan.packet_case(kind, seed, job["ppm"], index)
@@ -144,9 +169,18 @@ def run_packet(job):
         record["truth"] = float(truth["fp_sample"])
         record["noise_rms"] = float(truth["noise_rms"])
 
-        text = subprocess.run([job["model"], stim, "--cir", "--trace"], capture_output=True, text=True,
-                              timeout=SIM_TIMEOUT_S, check=False).stdout
+        command = [job["model"], stim, "--cir", "--trace"]
+        fe_path = os.path.join(folder, "fe.bin")
+        if kind == "cw":
+            command += ["--fe", fe_path]
+        text = subprocess.run(command, capture_output=True, text=True, timeout=SIM_TIMEOUT_S, check=False).stdout
         model = parse_model(text)
+        if kind == "cw":
+            record["notch_pair"] = model["notch_pair"]
+            record["notch_freq_err_khz"] = (model.get("notch_freq", 0) / 2 ** 24 * 1e6 / acc_ref.TAP_NS
+                                            - case["cw_freq_mhz"] * 1e3)
+            record.update(notch_suppression(stim, fe_path, final_case, truth))
+            os.remove(fe_path)
 
         # the model run reads the results of the reference model, with t0 zero
         if job["engine"] == "model":
@@ -174,7 +208,7 @@ def run_packet(job):
             powers = np.array([re_ * re_ + im_ * im_ for re_, im_, _ in model["sts"]], dtype=np.float64)
             first = acc_ref.noise_start(case["win_pre"])
             record["model_noise_code"] = int(acc_ref.noise_code(powers[first:])[()])
-        if kind == "ranging" and model["sts"] and model.get("thr") and model["win_base"]:
+        if kind in RANGED and model["sts"] and model.get("thr") and model["win_base"]:
             tap = int(np.floor(record["truth"] + 2 * case["sts_offset"] - model["win_base"]))
             taps = [powers[k] if 0 <= k < acc_ref.STS_TAPS else 0.0 for k in range(tap - 1, tap + 3)]
             record["fp_taps_db"] = [round(10 * math.log10(max(p, 1.0) / acc_ref.lin(model["thr"])[()]), 1) for p in taps]
@@ -198,7 +232,7 @@ def judge(record):
     if "error" in record:
         return False
     kind = record["kind"]
-    if kind == "ranging":
+    if kind in RANGED:
         return record["error_ns"] is not None and abs(record["error_ns"]) <= FP_TOL_NS
     if kind == "noise":
         return record["valid"] and record["no_fp"]
@@ -230,8 +264,8 @@ def target_check(records, kind, target, exact, lines):
     return ok
 
 
-def miss_classes(records, lines):
-    misses = [r for r in records if r["kind"] == "ranging" and not judge(r)]
+def miss_classes(records, lines, kind="ranging"):
+    misses = [r for r in records if r["kind"] == kind and not judge(r)]
     if not misses:
         return
     none = sum(r.get("error_ns") is None for r in misses)
@@ -239,7 +273,7 @@ def miss_classes(records, lines):
     single = sum(sum(v >= 0 for v in r.get("fp_taps_db", [])) == 1 for r in late)
     early = sum(r.get("error_ns") is not None and r["error_ns"] < -1.0 for r in misses)
     near = len(misses) - none - len(late) - early
-    lines.append(f"ranging misses: {none} without a first path, {len(late)} late by more than 1 ns "
+    lines.append(f"{kind} misses: {none} without a first path, {len(late)} late by more than 1 ns "
                  f"({single} of them with exactly one tap at the true first path at or above the threshold), "
                  f"{early} early by more than 1 ns, {near} within 1 ns")
 
@@ -282,6 +316,9 @@ def latency_check(records, lines):
 
 def cir_property(records, lines):
     group = [r for r in records if r["kind"] == "ranging"]
+    if not group:
+        lines.append("cir bound: not run, the run has no ranging packets")
+        return None
     checked = [r for r in group if "cir" in r]
     if not checked:
         lines.append("cir bound: no packet checked: FAIL")
@@ -299,6 +336,9 @@ def cir_property(records, lines):
 def noise_property(records, lines):
     group = [r for r in records if r["kind"] == "noise" and r.get("valid") and "noise_mean" in r]
     total = sum(r["kind"] == "noise" for r in records)
+    if not total:
+        lines.append("noise estimate: not run, the run has no noise-only packets")
+        return None
     if len(group) < 2:
         lines.append(f"noise estimate: {len(group)} of {total} noise-only packets have a result: FAIL")
         return False
@@ -328,6 +368,32 @@ def noise_property(records, lines):
     return ok
 
 
+def hostile_report(records, args, lines):
+    step = acc_chan.HOSTILE_SNR_STEP_DB
+    for kind, what in (("cw", f"a continuous-wave interferer {acc_chan.CW_SIG_DB:g} dB above the signal"),
+                       ("sat", f"one {acc_chan.SAT_LEN}-sample saturating burst in a segment")):
+        if any(r["kind"] == kind for r in records):
+            lines.append(f"{kind}: use case 3 with {what}, first-path SNR {acc_chan.FP_SNR_DB + step:g} dB, "
+                         f"offsets drawn from +-{args.ppm_max:g} ppm")
+    if any(r["kind"] in acc_chan.HOSTILE_KINDS for r in records) and not args.ppm_max:
+        lines.append("  use case 3 ran at 0 ppm only, because the carrier loop for the 40 ppm of use case 1 is not built")
+    group = [r for r in records if r["kind"] == "cw" and "suppression_db" in r]
+    if group:
+        # a residual below the noise of the projection only shows that the suppression reaches the floor
+        floors = np.array([r["floor_db"] for r in group])
+        values = np.minimum([r["suppression_db"] for r in group], floors)
+        limited = int(np.sum(values >= floors - 6.0))
+        enabled = sum(r.get("notch_pair", -1) >= 0 for r in group)
+        errors = np.array([abs(r["notch_freq_err_khz"]) for r in group if r.get("notch_pair", -1) >= 0])
+        lines.append(f"notch: enabled in {enabled} of {len(group)} packets, tone suppression over the STS samples "
+                     f"median {np.median(values):.1f} dB, worst {values.min():.1f} dB, 5th percentile "
+                     f"{np.percentile(values, 5):.1f} dB")
+        lines.append(f"  measurement floor median {np.median(floors):.1f} dB, reached within 6 dB in {limited} of "
+                     f"{len(group)} packets, where the figure is a lower bound")
+        if len(errors):
+            lines.append(f"  detected frequency error median {np.median(errors):.1f} kHz, worst {errors.max():.1f} kHz")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Corridor-UWB accuracy runs")
     parser.add_argument("--sim", required=True, help="top-level testbench binary")
@@ -337,6 +403,7 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--ppm-max", type=float, default=0.0, help="offsets are drawn from +-ppm-max")
     parser.add_argument("--count", action="append", default=[], metavar="KIND=N", help="override a packet count")
+    parser.add_argument("--kinds", default="", help="comma-separated populations to run, all when empty")
     parser.add_argument("--set", action="append", default=[], metavar="KEY=VALUE",
                         help="override a packet or channel parameter of the populations")
     parser.add_argument("--engine", choices=["rtl", "model"], default="rtl",
@@ -350,6 +417,14 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     counts = dict(FULL_COUNTS if args.suite == "full" else CI_COUNTS)
+    if args.kinds:
+        chosen = args.kinds.split(",")
+        unknown = [kind for kind in chosen if kind not in counts]
+        if unknown:
+            print(f"unknown population {' '.join(unknown)}")
+            print("0 passed, 1 failed")
+            return 1
+        counts = {kind: count for kind, count in counts.items() if kind in chosen}
     for item in args.count:
         kind, value = item.split("=")
         counts[kind] = int(value)
@@ -410,8 +485,11 @@ def summarise(records, args):
     engines = {engine: sum(r.get("engine", "rtl") == engine for r in records) for engine in ("rtl", "model")}
     lines = [f"offsets covered: up to {offsets:g} ppm (drawn from +-{args.ppm_max:g} ppm)",
              f"packets: {engines['rtl']} through the RTL testbench, {engines['model']} through the model alone"]
+    hostile_report(records, args, lines)
     checks = [
         target_check(records, "ranging", RANGING_TARGET, exact, lines),
+        target_check(records, "cw", RANGING_TARGET, exact, lines),
+        target_check(records, "sat", RANGING_TARGET, exact, lines),
         target_check(records, "noise", NO_FP_TARGET, exact, lines),
         target_check(records, "early", EARLY_TARGET, exact, lines),
         latency_check(records, lines),
@@ -424,10 +502,12 @@ def summarise(records, args):
                                                           for check in MODEL_CHECKS))
     lines.append(f"packets with testbench mismatches other than the measured outcome: {len(mismatched)}, "
                  f"of which the RTL differs from the model in {len(against)}: {' '.join(against)}")
-    errors = [r for r in records if r["kind"] == "ranging" and r.get("error_ns") is not None]
-    if errors:
+    for kind in RANGED:
+        errors = [r for r in records if r["kind"] == kind and r.get("error_ns") is not None]
+        if not errors:
+            continue
         values = np.array([r["error_ns"] for r in errors])
-        lines.append(f"ranging error over {len(values)} results: mean {values.mean():.3f} ns, "
+        lines.append(f"{kind} error over {len(values)} results: mean {values.mean():.3f} ns, "
                      f"rms {np.sqrt(np.mean(values ** 2)):.3f} ns, 95th percentile of |error| "
                      f"{np.percentile(np.abs(values), 95):.3f} ns")
     attacked = [r for r in records if r["kind"] == "early" and r.get("error_ns") is not None]
@@ -438,7 +518,8 @@ def summarise(records, args):
         lines.append(f"early energy: reported first path earlier than the truth by more than {FP_TOL_NS} ns in "
                      f"{shortened} and by more than 1 ns in {far} of {len(attacked)} packets with a first path, "
                      f"earliest {worst:.2f} ns")
-    miss_classes(records, lines)
+    for kind in RANGED:
+        miss_classes(records, lines, kind)
     print_misses(records, lines)
     passed = sum(bool(c) for c in checks)
     lines.append(f"{passed} passed, {len(checks) - passed} failed")

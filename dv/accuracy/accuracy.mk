@@ -4,6 +4,7 @@ ACC_PYTHON ?= python3
 ACC_JOBS ?= $(shell nproc)
 ACC_CI_JOBS ?= 2
 ACC_PPM_MAX ?= 0
+ACC_KINDS ?=
 ACC_ENGINE ?= rtl
 ACC_SIM ?= $(TB_BIN)
 ACC_MODEL ?= $(abspath $(MODEL_BIN))
@@ -11,11 +12,14 @@ ACC_DEPS ?= $(TB_BIN) $(MODEL_BIN)
 ACC_RUN := $(ACC_PYTHON) $(ACC_ROOT)/dv/accuracy/acc_run.py --sim $(ACC_SIM) --model $(ACC_MODEL) \
   --ppm-max $(ACC_PPM_MAX)
 
+comma := ,
+
 .PHONY: accuracy accuracy-ci
 
 # full counts of the use cases, over every core
 accuracy: $(ACC_DEPS)
-	$(ACC_RUN) --suite full --engine $(ACC_ENGINE) --jobs $(ACC_JOBS) --out $(ACC_BUILD)/full-$(ACC_ENGINE)
+	$(ACC_RUN) --suite full --engine $(ACC_ENGINE) --jobs $(ACC_JOBS) --kinds "$(ACC_KINDS)" \
+	  --out $(ACC_BUILD)/full-$(ACC_ENGINE)$(if $(ACC_KINDS),-$(subst $(comma),-,$(ACC_KINDS)))
 
 # fixed seeds, part of make test
 accuracy-ci: $(ACC_DEPS)

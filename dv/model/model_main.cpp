@@ -30,12 +30,13 @@ const RegName RESULT_REGS[] = {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: cuwb_model STIM_DIR [--t0 N] [--abort CYCLE] [--trace] [--cir] [--check] [--units]\n"
+               "usage: cuwb_model STIM_DIR [--t0 N] [--abort CYCLE] [--trace] [--cir] [--check] [--units] [--fe FILE]\n"
                "  --abort  ABORT written with its setup cycle CYCLE cycles after the arm cycle\n"
                "  --trace  print the intermediate values\n"
                "  --cir    print both CIRs as stored\n"
                "  --check  compare against truth.txt and exit non-zero on a miss\n"
-               "  --units  replay the unit entry points on the packet and compare\n");
+               "  --units  replay the unit entry points on the packet and compare\n"
+               "  --fe     write the front-end samples before the aligner to FILE, int16 re and im\n");
 }
 
 void print_results(const Model& m) {
@@ -252,6 +253,19 @@ int check_units(const Model& m) {
   return failures;
 }
 
+bool write_fe(const Model& m, const std::string& path) {
+  std::FILE* file = std::fopen(path.c_str(), "wb");
+  if (!file) return false;
+  std::vector<int16_t> samples;
+  samples.reserve(2 * m.fe.x.size());
+  for (const Cplx& x : m.fe.x) {
+    samples.push_back(int16_t(x.re));
+    samples.push_back(int16_t(x.im));
+  }
+  bool written = std::fwrite(samples.data(), sizeof(int16_t), samples.size(), file) == samples.size();
+  return std::fclose(file) == 0 && written;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -263,6 +277,7 @@ int main(int argc, char** argv) {
   long long t0 = 0;
   long long abort_cycle = -1;
   bool trace = false, cir = false, checking = false, units = false;
+  std::string fe_file;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--t0") && i + 1 < argc) {
       t0 = std::atoll(argv[++i]);
@@ -276,6 +291,8 @@ int main(int argc, char** argv) {
       checking = true;
     } else if (!std::strcmp(argv[i], "--units")) {
       units = true;
+    } else if (!std::strcmp(argv[i], "--fe") && i + 1 < argc) {
+      fe_file = argv[++i];
     } else if (argv[i][0] == '-') {
       usage();
       return 2;
@@ -291,6 +308,10 @@ int main(int argc, char** argv) {
   print_results(m);
   print_trace(m, trace);
   if (cir) print_cir(m);
+  if (!fe_file.empty() && !write_fe(m, fe_file)) {
+    std::printf("model error: cannot write %s\n", fe_file.c_str());
+    ok = false;
+  }
   int failures = 0;
   if (checking) failures += check(m);
   if (units) failures += check_units(m);
