@@ -67,6 +67,8 @@ Top-level cases
      - underrun in mid-segment, early and late TLAST, stale beats after a timeout and an abort, extra beats after the last needed word, ADC gap, each followed by a packet whose polarities must match exactly
    * - Acquisition errors
      - SFD timeout after a false preamble detection followed by a good packet in the same receive window, receive timeout
+   * - Hostile input
+     - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, one 64-sample saturating burst in every segment of a four-segment packet
    * - Registers
      - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, configuration written during a packet, CIR window while busy
 
@@ -88,6 +90,6 @@ Not yet run
 -----------
 
 Coverage collection, SymbiYosys proofs and the gate-level test of the
-synthesized netlist have not been set up. Offsets, the interferer notch in a
-whole packet, saturation bursts and spoofed packets are not yet part of the
-top-level suite, because the frequency sweep and carrier loop are not built.
+synthesized netlist have not been set up. Offsets and spoofed packets are not
+yet part of the top-level suite, because the frequency sweep and carrier loop
+are not built.
