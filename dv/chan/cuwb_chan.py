@@ -475,6 +475,7 @@ def generate(case, seed=None):
             "snr_db": f"{10 * np.log10(signal_power / noise_power):.2f}",
             "fp_snr_post_db": f"{fp_snr_post:.2f}",
             "ppm": f"{case['ppm']:.3f}",
+            "freq_inc": f"{case['ppm'] * 1e-6 * CARRIER_HZ / (2 * CHIP_RATE) * 2 ** 24:.2f}",
             "scale": f"{scale:.6f}",
             "noise_rms": f"{np.sqrt(noise_power / 2) * scale:.4f}",
             "sat_chips": int(clipped.reshape(total_chips, 2).any(axis=1).sum()),
