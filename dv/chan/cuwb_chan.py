@@ -84,7 +84,7 @@ OPTIONAL_REGS = {
     REG_NCO_START: [("nco_start", 0, 0)],
     REG_BIN_STEP: [("bin_step", 0, 0)],
     REG_FE_CFG: [("dc_shift", 0, 10), ("blank_hold", 8, 4), ("drift_ratio", 16, 0x2000)],
-    REG_FP_CFG: [("noise_factor", 0, 0x60), ("peak_frac", 8, 0x04), ("quantile", 16, 32), ("run_len", 24, 2)],
+    REG_FP_CFG: [("noise_factor", 0, 0xB0), ("peak_frac", 8, 0x04), ("quantile", 16, 32), ("run_len", 24, 1)],
     REG_FP_CONS: [("cons_taps", 0, 8), ("cons_pow", 8, 0x40), ("rel_frac", 16, 0x80)],
 }
 

@@ -155,10 +155,10 @@ struct Config {
   int blank_hold = 4;
   int drift_ratio = 0x2000;
   int rel_frac = 0x80;
-  int noise_factor = 0x60;
+  int noise_factor = 0xB0;
   int peak_frac = 0x04;
   int quantile = 32;
-  int run_len = 2;
+  int run_len = 1;
   int cons_taps = 8;
   int cons_pow = 0x40;
   uint32_t rx_timeout = 0;

@@ -34,7 +34,7 @@ RegFile::RegFile() {
   regs[REG_SFD_CFG] = 8 | (0x80 << 8) | (256u << 16);
   regs[REG_STS_CFG] = (16 << 8) | (32u << 24);
   regs[REG_FE_CFG] = 10 | (4 << 8) | (0x2000u << 16);
-  regs[REG_FP_CFG] = 0x60 | (0x04 << 8) | (32 << 16) | (2 << 24);
+  regs[REG_FP_CFG] = 0xB0 | (0x04 << 8) | (32 << 16) | (1 << 24);
   regs[REG_FP_CONS] = 8 | (0x40 << 8) | (0x80 << 16);
 }
 

@@ -17,6 +17,18 @@ const std::array<int, 64>& log_table() {
 
 int log_code(uint32_t code) { return 64 * int(code >> 10) + log_table()[(code & 1023) >> 4]; }
 
+int64_t mantissa(uint32_t code) { return (code >> 10) == 0 ? int64_t(code) : int64_t(1024 + (code & 1023)); }
+
+int shift(uint32_t code) { return (code >> 10) == 0 ? 0 : int((code >> 10) - 1); }
+
+uint32_t pair_code(uint32_t first, uint32_t second) {
+  uint32_t hi = std::max(first, second);
+  uint32_t lo = std::min(first, second);
+  int64_t sum = mantissa(hi) + (mantissa(lo) >> (shift(hi) - shift(lo)));
+  uint32_t code = pack_power((unsigned __int128)sum << shift(hi));
+  return (code >> 10) > 63 ? 0xFFFF : code;
+}
+
 }  // namespace
 
 uint32_t pack_power(unsigned __int128 power) {
@@ -137,8 +149,13 @@ FpEval FirstPath::evaluate() {
   uint32_t thr = std::max(noise_thr, peak_thr);
   eval.thr = int(thr);
 
+  // tap pairs, the neighbour past the span counting as zero
+  std::array<uint32_t, NTAP> pair{};
+  for (int i = 0; i < length && i < NTAP; ++i)
+    pair[i] = pair_code(span_[i], i + 1 < length && i + 1 < NTAP ? span_[i + 1] : 0);
+
   // search back from the peak
-  auto above = [&](int i) { return i < length && i < NTAP && span_[i] >= thr; };
+  auto above = [&](int i) { return i < length && i < NTAP && pair[i] >= thr; };
   int start = -1;
   for (int i = 0; i <= peak_index_ && start < 0; ++i) {
     bool run = true;
@@ -153,25 +170,23 @@ FpEval FirstPath::evaluate() {
   while (!(j == length - 1 || span_[j + 1] <= span_[j])) ++j;
   eval.fp_index = j;
 
-  // sub-tap interpolation
-  if (j == length - 1) {
+  // sub-tap interpolation on the logarithms
+  if (j == 0 || j == length - 1) {
     eval.pos = 64 * j;
     return eval;
   }
-  auto mant = [](uint32_t code) { return (code >> 10) == 0 ? int64_t(code) : int64_t(1024 + (code & 1023)); };
-  auto shift = [](uint32_t code) { return (code >> 10) == 0 ? 0 : int((code >> 10) - 1); };
-  uint32_t ca = j == 0 ? 0 : span_[j - 1];
-  uint32_t cb = span_[j];
-  uint32_t cc = span_[j + 1];
-  int sb = shift(cb);
-  int64_t va = mant(ca) >> (sb - shift(ca));
-  int64_t vb = mant(cb);
-  int64_t vc = mant(cc) >> (sb - shift(cc));
-  int64_t den = 2 * vb - va - vc;
-  int64_t mag = std::llabs(vc - va);
-  // a zero code on tap 0 can pass a zero threshold and give den = 0, in which case pos stays on the tap
-  int64_t q = den == 0 ? 0 : (64 * mag + den) / (2 * den);
-  eval.pos = int(vc >= va ? 64 * j + q : 64 * j - q);
+  int64_t la = log_code(span_[j - 1]);
+  int64_t lb = log_code(span_[j]);
+  int64_t lc = log_code(span_[j + 1]);
+  int64_t q;
+  if (la > lb || lc > lb) {
+    q = 32;
+  } else {
+    int64_t den = 2 * lb - la - lc;
+    int64_t mag = std::llabs(lc - la);
+    q = den == 0 ? 0 : (64 * mag + den) / (2 * den);
+  }
+  eval.pos = int(lc >= la ? 64 * j + q : 64 * j - q);
   return eval;
 }
 
