@@ -33,8 +33,14 @@ because the window may start up to 511 samples ahead of the STS offset.
 ``cuwb_acq`` folds eight-symbol blocks into ping-pong buffers and correlates
 the folded symbol with the ternary code on 64 lanes. It detects a block whose
 peak stands out from the off-peak mean, and confirms a detection with the
-next block. After confirmation it qualifies each block from its despread
-symbols and streams the block CIR to ``cuwb_sfd``.
+next block. Before confirmation it sweeps the NCO over up to eight frequency
+bins, two blocks per bin, holding a bin while a confirmation is pending. At
+confirmation it estimates the frequency from the inner product of the two
+blocks over the eight strongest lags of the first, picks the turn of that
+estimate from the phase step between despread symbols, and corrects the NCO
+one block later. It then qualifies each block from its despread symbols,
+streams the block CIR to ``cuwb_sfd``, and runs a carrier loop on the
+qualified blocks until the SFD match.
 
 ``cuwb_sfd`` despreads every grid symbol at the peak lag, accumulates the
 qualified block CIRs into the preamble CIR (1,024 taps in SRAM, rotated so
@@ -48,6 +54,25 @@ and the preamble first path, and hands one polarity per pulse to
 lanes and two banks. ``cuwb_seg_comb`` estimates each segment's residual phase,
 combines the segments and streams the final CIR to ``cuwb_fp``, which reports
 the first path, the timestamp and the quality figures to ``cuwb_csr``.
+
+Carrier and drift
+-----------------
+
+The NCO increment is changed only at block boundaries, by commands that
+``cuwb_acq`` sends 15 chips ahead of the block so that they act on its first
+sample. The carrier loop measures each qualified block against running sums
+of the block CIRs at the eight strongest lags of the first qualified block.
+These sums are the preamble CIR at those taps, kept in ``cuwb_acq`` so that
+the loop needs no read port on the preamble CIR memory. The loop corrects
+half the phase error and a falling fraction of the frequency error two
+blocks after the measured block, and it freezes at the SFD match, so the NCO
+holds its phase and increment through the STS.
+
+Carrier and sample clock come from one crystal, so every command also carries
+its increment as the drift of the aligner, which steps by the increment times
+``DRIFT_RATIO``. The aligner moves only after confirmation. Its fraction
+travels with the stream, and the timestamp corrects for the fraction at the
+RMARKER and the mean fraction over the STS pulses.
 
 Memories
 --------
@@ -112,6 +137,9 @@ Budgets
    * - Accumulator range
      - 24 bits
      - 511 x 16,384 pulses < 2^23
+   * - NCO command
+     - ready by the command cycle of its boundary
+     - estimate, alias check and loop update each within 80 cycles of their last input, at least 136 cycles before the command
    * - Result latency
      - 1,024 cycles from the last STS chip
      - front end and delay 350, window tail 128, hand-off and combining about 340, first path about 100

@@ -404,7 +404,7 @@ two wait states.
    * - 0x044
      - ACQ_CFG
      - RW
-     - 7:0 DET_FACTOR (reset 0x80), 11:8 LAG_TOL (reset 2), 14:12 BIN_COUNT (reset 0)
+     - 7:0 DET_FACTOR (reset 0x80), 11:8 LAG_TOL (reset 2), 14:12 BIN_COUNT, bins minus one (reset 0)
    * - 0x048
      - NCO_START
      - RW
@@ -480,7 +480,7 @@ two wait states.
    * - 0x118
      - RES_FREQ
      - RO
-     - 23:0 frequency estimate as an NCO increment, signed
+     - 23:0 NCO increment in force at the SFD match, signed
    * - 0x11C
      - RES_GAIN
      - RO
@@ -520,12 +520,25 @@ combinations read zero.
 Limits
 ------
 
-* Preamble length against offset. The acquisition needs at most 16 blocks to
-  confirm at 40 ppm with 7 frequency bins and about 10 qualified blocks for
-  the carrier loop, so a packet needs at least 256 preamble symbols at 40 ppm.
-  The frequency sweep and the carrier loop are not built in this revision,
-  so the offset must be removed by ``NCO_START``. The top-level cases run at
-  zero offset with preambles of 32 to 64 symbols.
+* Preamble length against offset. At 40 ppm on channel 9 and ``B = 4,064``
+  the sweep needs seven bins (``BIN_COUNT`` 6, ``BIN_STEP`` 2,064). With the
+  offset in the last bin and no false detection, blocks 0 to 11 sweep six
+  bins, block 13 confirms block 12, block 14 is held, the estimate acts from
+  block 16, which becomes the qualification reference, and the twelve loop
+  updates of blocks 17 to 28 are applied by the start of block 30. With one
+  block for the preamble start within block 0 and one for a false detection,
+  a packet needs at least 32 blocks, 256 preamble symbols, ahead of the SFD.
+  With ``BIN_COUNT`` 0 and ``NCO_START`` within half a bin of the offset,
+  block 1 confirms and the loop is done by block 18, so 160 preamble symbols
+  suffice. The top-level cases at zero offset run with preambles of 32 to 64
+  symbols, which confirm and qualify but give the loop only a few updates.
+* Frequency result. ``RES_FREQ`` is the increment of the NCO in
+  ``2^-24`` cycle per sample, so one LSB is 59.5 Hz and a carrier offset of
+  ``x`` ppm on channel 9 (7,987.2 MHz) reads ``x * 134.2``. A positive value
+  means that the received carrier is above the local one. For a packet with
+  the preamble of the limit above at the SNR of use case 1, ``RES_FREQ`` is
+  within 16 LSB (952 Hz) of the channel's true offset, the residual that
+  costs less than 1 dB over a 131,072-chip STS segment.
 * The STS window may start up to 511 samples before the STS offset. The STS
   units see the sample stream delayed by 320 cycles, so an STS offset of zero
   is served.

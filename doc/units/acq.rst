@@ -9,10 +9,14 @@ preamble code and streams the block CIR, one lag per cycle, to ``cuwb_sfd``.
 A drain on that stream computes the power of every lag, the peak, the
 off-peak mean and the eight strongest lags. A block detects when its peak
 stands far enough above the off-peak mean, and two consecutive detections at
-nearly the same lag confirm the preamble. After confirmation the unit keeps
-folding and correlating, and marks as qualified the blocks whose despread
-symbols agree in phase with the preamble, so that only those enter the
-preamble CIR.
+nearly the same lag confirm the preamble. Before confirmation the unit
+steps the NCO through a sweep of frequency bins, two blocks per bin. At
+confirmation it estimates the residual frequency from the two confirming
+blocks, resolves the alias of that estimate from the despread symbols, and
+corrects the NCO. From then on it marks as qualified the blocks whose
+despread symbols agree in phase with the preamble, so that only those enter
+the preamble CIR, and a block-rate carrier loop steers the NCO phase and
+increment from the qualified blocks until the SFD match.
 
 All arithmetic below is exact integer arithmetic. A shift right of a signed
 value is arithmetic (floor). Nothing saturates unless stated.
@@ -35,7 +39,8 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - ``code_len``, ``spread``, ``code``, ``det_factor``, ``lag_tol``
+     - ``code_len``, ``spread``, ``code``, ``det_factor``, ``lag_tol``,
+       ``nco_start``, ``bin_step``, ``bin_count``
    * - ``i_smp``
      - in
      - ``smp_t``
@@ -51,7 +56,7 @@ Ports
    * - ``o_nco``
      - out
      - ``nco_ctrl_t``
-     - held at zero
+     - NCO commands at block boundaries, see Frequency search
    * - ``o_blk``
      - out
      - ``blk_t``
@@ -59,7 +64,7 @@ Ports
    * - ``o_evt``
      - out
      - ``acq_evt_t``
-     - block start, confirmation, false detection, idle
+     - block start, confirmation, false detection, frequency, idle
 
 Configuration
 -------------
@@ -82,8 +87,15 @@ Configuration
    * - ``LAG_TOL``
      - largest circular lag distance, in samples, between the two peaks of a
        confirmation. The reset value is 2
-   * - ``BIN_COUNT``, ``NCO_START``, ``BIN_STEP``
-     - not used yet
+   * - ``BIN_COUNT``
+     - number of frequency bins minus one, 0 to 7. The reset value 0 searches
+       one bin, ``NCO_START``
+   * - ``NCO_START``
+     - centre increment of the sweep, signed, in ``2^-24`` cycle per sample
+   * - ``BIN_STEP``
+     - increment between adjacent bins, unsigned, in ``2^-24`` cycle per
+       sample. A bin must not be wider than one turn per block,
+       ``BIN_STEP <= 2^23 / B``, which is 2,064 (122.8 kHz) for ``B = 4,064``
 
 With noise alone, independent on every lag, and ``N = 1,024``, a factor of
 8.0 lets about three blocks in ten detect. The reset value is kept because a
@@ -266,8 +278,8 @@ the off-peak mean is ``Soff / Noff``. It is never divided out.
 The drain also keeps the ``ACQ_STRONG = 8`` strongest lags of the block with
 their powers and complex values, ordered by power from high to low and, among
 equal powers, by lag from low to high. The list of a block is held until the
-first lag of the next block. It is kept for the frequency estimate and is not
-seen at the ports yet.
+first lag of the next block. The frequency estimate and the carrier loop use a
+list of their own, defined under Frequency search.
 
 Detection
 ---------
@@ -345,8 +357,10 @@ are taken in the pass start cycle ``a_b`` and include every symbol value
 received up to cycle ``a_b - 2``. Given the ``cuwb_sfd`` latency, no symbol of
 block ``b`` can arrive later. A block whose count is not eight cannot qualify.
 
-The first block after a confirmation whose count is eight becomes the phase
-reference ``R = S_b``. ``R`` is scaled to 12 bits by the smallest shift
+The first block whose count is eight after the last restart of the
+qualification becomes the phase reference ``R = S_b``. The qualification is
+restarted by a confirmation and by the estimate command (see Frequency
+search). ``R`` is scaled to 12 bits by the smallest shift
 ``r >= 0`` for which both components of ``R >> r`` lie in -2,048 to 2,047,
 and ``R1 = R >> r``. For every block with a count of eight, including the
 reference,
@@ -362,8 +376,11 @@ A block that does not qualify leaves ``M`` unchanged. A confirmation clears the
 reference and the counts. ``cuwb_sfd`` despreads from the first grid symbol
 that starts at least 64 chips after the confirmation. The confirmation by
 block ``b`` is signalled during block ``b+1``, after the first symbol of block
-``b+1`` has started, so block ``b+1`` never has eight symbols and block
-``b+2`` is the earliest block that can qualify.
+``b+1`` has started, so block ``b+1`` never has eight symbols. The estimate
+command restarts the qualification in cycle ``K_(b+3)``, before any symbol
+value of block ``b+3`` arrives and after the first symbol values of block
+``b+2``, so block ``b+3`` is the earliest block that can qualify and it is
+normally the reference.
 
 A block qualifies only if the unit is confirmed in its pass start cycle. No
 pass starts after the SFD match (see below). The flag is decided before the
@@ -395,8 +412,188 @@ wins over ``arm`` in the same cycle.
 Frequency search
 ----------------
 
-The frequency sweep, the frequency estimate, the carrier loop and the NCO
-control are not built yet. ``o_nco.valid`` is held low, every field of
-``o_nco`` is zero, ``o_evt.freq`` is zero and ``BIN_COUNT``, ``NCO_START`` and
-``BIN_STEP`` are ignored. The acquisition therefore searches one frequency
-bin, the NCO increment that ``cuwb_fe`` starts with.
+The NCO of ``cuwb_fe`` starts each packet at ``NCO_START``. The unit changes
+it only at block boundaries, through commands on ``o_nco``, and sends no
+command after the SFD match, so the NCO holds its phase and increment
+through the STS.
+
+Notation
+   ``inc`` is an NCO increment in ``2^-24`` cycle per sample, 24 bits signed,
+   and every sum of increments is taken modulo ``2^24``. An angle is in
+   ``2^-16`` turn. ``LD = L*D``.
+
+   ``mag(v)`` is ``v`` for ``v >= 0`` and ``-v - 1`` otherwise. The 12-bit
+   scaling ``sc12`` of a set of complex values takes ``M``, the bitwise OR of
+   ``mag`` of every component in the set, finds the smallest ``s >= 0`` with
+   ``M >> s < 2048`` and shifts every component right by ``s`` (floor). The
+   scaled components lie in -2,048 to 2,047.
+
+   ``angle(x, y)`` is the 14-step CORDIC of the interferer detector in
+   ``doc/units/fe.rst`` (section Interferer detection and notch, Angle),
+   applied to ``sc12`` of the single value ``x + jy``. It returns a signed
+   16-bit angle, and ``angle(0, 0) = 0``. ``angle(X)`` means
+   ``angle(X.re, X.im)``.
+
+   The inner product of two lists of eight complex values ``a`` and ``b`` is
+   ``dot(a, b) = sum over i of a'[i] * conj(b'[i])`` with ``a' = sc12(a)`` and
+   ``b' = sc12(b)``, each list scaled as one set, exact in 28 bits signed per
+   component.
+
+   The reciprocal ``RCP = floor(2^24 / LD)`` (19 bits unsigned) is formed
+   after ``arm``. An angle ``t`` per block converts to an increment with
+   shift ``g`` as
+
+   ``conv(t, g) = ((t * RCP) >> (19 + g) + 1) >> 1``
+
+   which is ``t * 16 / (LD * 2^g)`` rounded half up. One block is ``2*B``
+   samples, so one turn per block is ``2^23 / B`` in increment units.
+
+Command timing
+   Boundary ``m`` is the start of block ``m``, for ``m >= 1``. Its command
+   cycle ``K_m`` is the cycle after the first valid stream cycle whose chip
+   index reaches or passes ``m*B - 15``, and its decision cycle ``D_m`` is
+   the first valid stream cycle whose chip index reaches or passes
+   ``m*B - 96``. Before the aligner moves, stream chip ``c`` arrives in cycle
+   ``A + 13 + c``, so a command in ``K_m`` changes the NCO from the first
+   sample of chip ``m*B``, the first of block ``m``.
+
+   A command is ``o_nco.valid`` high for one cycle with ``inc``, ``phase`` and
+   ``drift``. Every command carries ``drift = inc``, because carrier and
+   sample clock come from one crystal. Commands are sent only in the cycles
+   listed below, and a command is not sent if ``i_sfd_evt.match`` was high in
+   an earlier cycle after ``arm``. While ``o_nco.valid`` is low, the other
+   fields of ``o_nco`` are zero.
+
+   The first command is sent in cycle ``A + 2``, with ``inc = NCO_START``,
+   ``phase = 0`` and ``drift = NCO_START``. It leaves the NCO unchanged and
+   starts the drift rate of the aligner from ``NCO_START``.
+
+Sweep
+   The unit holds a bin position ``j`` from 0 to ``BIN_COUNT``, zero at
+   ``arm``. Position ``j`` has the offset ``k(j) = (j + 1)/2`` for odd ``j``
+   and ``-j/2`` for even ``j`` (0, +1, -1, +2, -2, +3, -3, +4), and the
+   increment ``inc(j) = NCO_START + k(j)*BIN_STEP``. A dwell counter ``c``
+   counts the blocks folded in the current bin. It is 1 at ``arm`` and
+   saturates at 3.
+
+   At every boundary ``m`` at which the unit is searching, in ``K_m``:
+
+   * if a restart is pending (see SFD timeout), ``j = 0``, ``c = 1`` and a
+     command with ``inc(0)`` is sent;
+   * else if ``BIN_COUNT > 0``, ``c >= 2`` and there is no candidate, the
+     bin switches. ``j`` becomes ``j + 1``, or 0 after ``BIN_COUNT``,
+     ``c = 1`` and a command with ``inc(j)`` of the new ``j`` is sent;
+   * otherwise ``c = c + 1`` and no command is sent.
+
+   Sweep commands carry ``phase = 0``. A boundary at which the bin switched
+   or restarted closes the old bin. The block before it, block ``m-1``, is
+   evaluated after ``K_m`` and cannot become the candidate. It is handled as
+   in the confirmation table with ``det`` taken as low, except that a
+   ``false_det`` pulse is still raised if a candidate was present and the
+   block did not confirm it. With that rule a candidate and its confirmation
+   always come from two adjacent blocks of one bin, and the bin is held while
+   a confirmation is pending. With ``BIN_COUNT = 0`` no bin switches.
+
+Strongest lags
+   For every pass the unit forms its own list of the ``ACQ_STRONG = 8``
+   strongest lags of the block, with their complex values ``C_b[l]``. The key
+   of a lag is ``pow[l] >> 15`` (24 bits). The list holds the lags of the
+   eight highest keys, ordered by key from high to low and, among equal keys,
+   by lag from low to high. The list of block ``b`` is used after the pass of
+   block ``b`` and is replaced by the next pass.
+
+Estimate
+   Let block ``b`` confirm the candidate block ``b-1``. With
+   ``l_0`` to ``l_7`` the list of block ``b-1``, ``u[i] = C_(b-1)[l_i]`` and
+   ``v[i] = C_b[l_i]``, the estimate of the phase step per block is
+
+   ``te = angle(dot(v, u))``
+
+   which is known only modulo one turn per block.
+
+Alias
+   The despread symbols choose the turn. Let ``y_0, y_1, ...`` be the values
+   of ``i_sym`` received after the confirmation pulse, up to and including
+   the cycle before ``D_(b+3)``. ``s_y`` is the smallest ``s >= 0`` with
+   ``(mag(y_0.re) | mag(y_0.im)) >> s < 512``, and every value is scaled to
+   ``y'_n = clamp(y_n >>> s_y, -2048, 2047)`` per component. Then
+
+   .. code-block:: text
+
+      Y  = sum over n >= 1 of y'_n * conj(y'_(n-1))      30 bits signed
+      ts = angle(Y)                                      phase step per symbol
+      k  = clamp((8*ts - te + 2^15) >> 16, -1, 1)
+      tf = te + k * 2^16                                 18 bits signed
+
+   With fewer than two symbol values ``Y = 0`` and ``k = 0``. A symbol is
+   ``N`` samples, an eighth of a block, so ``8*ts`` is the phase step per
+   block within four turns either way. The clamp keeps the estimate within
+   one turn of the confirmed bin, because a bin is at most one turn wide.
+
+Estimate command
+   The bin is held for one more block after the confirmation, so that blocks
+   ``b-1`` to ``b+2`` are folded at one increment ``inc_c`` and the symbols
+   of the alias check do not straddle a change. In ``K_(b+3)`` the unit sends
+
+   ``inc = inc_c + conv(tf, 0)``, ``phase = 0``, ``drift = inc``
+
+   and restarts the qualification in the same cycle. ``inc`` becomes the loop
+   increment ``inc_l``. No command is sent in ``K_(b+1)`` or ``K_(b+2)``.
+
+Carrier loop
+   The loop follows the phase of every qualified block against the preamble
+   CIR. Its reference lags are the list ``r_0`` to ``r_7`` of the first
+   block that qualifies after the estimate command (the qualification
+   reference). The running sums ``Q[i]`` (26 bits signed per component) are
+   loaded with ``C_ref[r_i]`` and are, exactly, the preamble CIR at the taps
+   of these lags for as long as they are updated.
+
+   For every later qualified block ``q``, with ``w[i] = C_q[r_i]``:
+
+   .. code-block:: text
+
+      e  = angle(dot(w, Q))                    Q before the update by block q
+      g  = 3 for n < 4, 4 for n < 12, 5 otherwise
+      inc_l = inc_l + conv(e, g)
+      Q[i]  = Q[i] + w[i]                      for the first 63 blocks after the reference
+
+   where ``n`` counts the qualified blocks between the reference and block
+   ``q``. Block ``q`` sends its correction in ``K_(q+2)``:
+
+   ``inc = inc_l``, ``phase = 128 * e``, ``drift = inc``
+
+   The phase step is half the measured error and the frequency gain starts at
+   1/8 and falls to 1/32 after twelve updates. A block that does not qualify
+   changes nothing. Before its correction is sent the loop has already seen
+   the next block, so the frequency gain is kept at or below 1/8 to keep the
+   loop stable with that delay. After 63 updates ``Q`` holds 64 blocks like
+   the preamble CIR and is frozen, and the loop keeps running against it.
+
+Frequency output
+   ``o_evt.freq`` is zero from ``arm``. A confirmation sets it to the
+   increment of the confirmed bin in the cycle of the ``confirm`` pulse, and
+   every later command of the estimate or the loop sets it to its ``inc`` in
+   the command cycle. It holds between these events, through an SFD timeout,
+   and after the SFD match, so in the match cycle and later it is the
+   increment that the NCO applies through the STS. ``abort`` clears it.
+
+SFD timeout
+   ``i_sfd_evt.timeout`` clears the estimate, the alias sum and the loop, and
+   makes a restart pending. The restart takes effect at the first boundary
+   whose command cycle follows the timeout cycle, and the sweep starts again
+   from ``j = 0`` as after ``arm``. It repeats while the receive window is
+   open. A restart pending at a boundary is sent even with
+   ``BIN_COUNT = 0``, because the loop may have moved the NCO.
+
+Abort and arm
+   ``abort`` and ``arm`` clear every state of the sweep, the estimate and the
+   loop, and the NCO itself restarts from ``NCO_START`` at ``arm`` in
+   ``cuwb_fe``. A command due in the cycle of an ``abort`` or later is not
+   sent.
+
+Timing
+   Boundary ``m`` acts on the result of the pass of block ``m-2``, whose
+   outcome is decided at least 151 cycles before chip ``m*B`` reaches the
+   unit (see Pass timing), and on the symbols up to ``D_m``. The estimate,
+   the alias check and each loop update complete within 80 cycles of the
+   later of these, so every command is ready in its cycle.

@@ -256,19 +256,20 @@ Timestamp
    .. code-block:: text
 
       ts_rel = 64 * (W0 - 2*STS_OFFSET + fp_tap + slip) + fp_frac + ft
-      ft     = floor((frac_sum + 128*U) / (256*U)) - floor((frac_rmarker + 2) / 4)
+      ft     = floor((frac_rmarker + 2) / 4) - floor((frac_sum + 128*U) / (256*U))
       U      = (SEG_COUNT_M1 + 1) * SEG_LEN
 
    ``W0`` is ``i_feed_evt.win_base``. ``slip`` is ``i_fe_evt.slip`` in the
    cycle of the first ``i_sfd_evt.match`` after ``arm`` (zero without a
    match), which converts the aligned index at the RMARKER to the ADC index.
    ``frac_sum`` and ``frac_rmarker`` are taken from ``i_feed_evt``, which
-   holds them from before the first STS tap. ``ft`` is the mean aligner
-   fraction over the ``64*U`` STS pulses minus the fraction at the RMARKER,
-   both rounded to 1/64 sample. An aligned sample ``L`` was taken at
-   transmitter time ``L + (frac - 128)/256``, so the STS CIR shows a path
-   late by the mean fraction, while the RMARKER fraction relates transmitter
-   time to the ADC at the RMARKER.
+   holds them from before the first STS tap. ``ft`` is the aligner
+   fraction at the RMARKER minus the mean fraction over the ``64*U`` STS
+   pulses, both rounded to 1/64 sample. An aligned sample ``L`` was taken at
+   transmitter time ``L - (frac - 128)/256`` (see the drift aligner of
+   ``cuwb_fe``), so the STS CIR shows a path late by the mean fraction, which
+   is subtracted. The RMARKER fraction is added back, which refers the
+   transmitter time of the RMARKER to its ADC sample.
 
 Consistency
    The window places the preamble first path at STS tap ``WIN_PRE``.
