@@ -443,7 +443,7 @@ Notation
    after ``arm``. An angle ``t`` per block converts to an increment with
    shift ``g`` as
 
-   ``conv(t, g) = ((t * RCP) >> (19 + g) + 1) >> 1``
+   ``conv(t, g) = (((t * RCP) >> (19 + g)) + 1) >> 1``
 
    which is ``t * 16 / (LD * 2^g)`` rounded half up. One block is ``2*B``
    samples, so one turn per block is ``2^23 / B`` in increment units.
