@@ -579,7 +579,8 @@ Frequency output
 
 SFD timeout
    ``i_sfd_evt.timeout`` clears the estimate, the alias sum and the loop, and
-   makes a restart pending. The restart takes effect at the first boundary
+   makes a restart pending, if the unit is confirmed. A timeout while the
+   unit searches has no effect here either. The restart takes effect at the first boundary
    whose command cycle follows the timeout cycle, and the sweep starts again
    from ``j = 0`` as after ``arm``. It repeats while the receive window is
    open. A restart pending at a boundary is sent even with
@@ -588,8 +589,7 @@ SFD timeout
 Abort and arm
    ``abort`` and ``arm`` clear every state of the sweep, the estimate and the
    loop, and the NCO itself restarts from ``NCO_START`` at ``arm`` in
-   ``cuwb_fe``. A command due in the cycle of an ``abort`` or later is not
-   sent.
+   ``cuwb_fe``. No command is sent in a cycle after an ``abort``.
 
 Timing
    Boundary ``m`` acts on the result of the pass of block ``m-2``, whose

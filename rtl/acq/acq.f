@@ -6,4 +6,9 @@ rtl/acq/cuwb_acq_pow.sv
 rtl/acq/cuwb_acq_peak.sv
 rtl/acq/cuwb_acq_qual.sv
 rtl/acq/cuwb_acq_ctl.sv
+rtl/acq/cuwb_acq_vangle.sv
+rtl/acq/cuwb_acq_mul.sv
+rtl/acq/cuwb_acq_dot.sv
+rtl/acq/cuwb_acq_strong.sv
+rtl/acq/cuwb_acq_nco.sv
 rtl/acq/cuwb_acq.sv

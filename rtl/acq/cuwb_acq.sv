@@ -62,8 +62,24 @@ module cuwb_acq
   logic res_det;
   logic [LAG_W-1:0] res_lag;
 
-  // carrier control not built yet
-  assign o_nco = '0;
+  logic close;
+  logic searching;
+  logic cand;
+  logic qual_restart;
+  acq_evt_t evt;
+  logic signed [NCO_W-1:0] freq;
+
+  logic pass_qual_r;
+  logic strong_done;
+  logic use_ref;
+  logic ref_load;
+  logic q_add;
+  blk_cplx_t [ACQ_STRONG-1:0] cap;
+  pre_cplx_t [ACQ_STRONG-1:0] base;
+  logic dot_start;
+  logic dot_busy;
+  logic dot_done;
+  logic signed [15:0] dot_angle;
 
   cuwb_acq_ctl u_ctl (
       .i_clk           (i_clk),
@@ -91,8 +107,16 @@ module cuwb_acq
       .i_res_valid     (res_valid),
       .i_res_det       (res_det),
       .i_res_lag       (res_lag),
-      .o_evt           (o_evt)
+      .i_close         (close),
+      .o_searching     (searching),
+      .o_cand          (cand),
+      .o_evt           (evt)
   );
+
+  always_comb begin
+    o_evt = evt;
+    o_evt.freq = freq;
+  end
 
   cuwb_acq_fold u_fold (
       .i_clk     (i_clk),
@@ -144,7 +168,7 @@ module cuwb_acq
       .i_fold_par  (fold_par),
       .i_fold_base (fold_base),
       .i_blk_start (blk_adv),
-      .i_confirm   (confirm),
+      .i_confirm   (confirm || qual_restart),
       .i_pass_start(pass_start),
       .i_pass_par  (pass_buf),
       .i_pass_en   (pass_confirmed),
@@ -182,17 +206,79 @@ module cuwb_acq
       .o_lag       (res_lag)
   );
 
+  // frequency estimate and carrier loop
+  always_ff @(posedge i_clk) begin
+    if (o_blk.valid && o_blk.first) begin
+      pass_qual_r <= o_blk.qualified;
+    end
+  end
+
+  cuwb_acq_strong u_strong (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_kill    (kill),
+      .i_valid   (pow_valid),
+      .i_first   (pow_first),
+      .i_last    (pow_last),
+      .i_lag     (pow_lag),
+      .i_val     (pow_val),
+      .i_pow     (pow),
+      .i_use_ref (use_ref),
+      .i_ref_load(ref_load),
+      .i_q_add   (q_add),
+      .o_done    (strong_done),
+      .o_cap     (cap),
+      .o_base    (base)
+  );
+
+  cuwb_acq_dot u_dot (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_kill (kill),
+      .i_start(dot_start),
+      .i_a    (cap),
+      .i_b    (base),
+      .o_busy (dot_busy),
+      .o_done (dot_done),
+      .o_angle(dot_angle)
+  );
+
+  cuwb_acq_nco u_nco (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctrl        (i_ctrl),
+      .i_code_len    (i_cfg.code_len),
+      .i_spread      (i_cfg.spread),
+      .i_nco_start   (i_cfg.nco_start),
+      .i_bin_step    (i_cfg.bin_step),
+      .i_bin_count   (i_cfg.bin_count),
+      .i_smp         (i_smp),
+      .i_sym         (i_sym),
+      .i_sfd_evt     (i_sfd_evt),
+      .i_searching   (searching),
+      .i_cand        (cand),
+      .i_confirm     (confirm),
+      .o_close       (close),
+      .o_qual_restart(qual_restart),
+      .i_pass_done   (strong_done),
+      .i_pass_qual   (pass_qual_r),
+      .o_use_ref     (use_ref),
+      .o_ref_load    (ref_load),
+      .o_q_add       (q_add),
+      .o_dot_start   (dot_start),
+      .i_dot_busy    (dot_busy),
+      .i_dot_done    (dot_done),
+      .i_dot_angle   (dot_angle),
+      .o_nco         (o_nco),
+      .o_freq        (freq)
+  );
+
 `ifndef SYNTHESIS
   property p_pass_when_corr_idle;
     @(posedge i_clk) disable iff (!i_rst_n) pass_start |-> !corr_busy;
   endproperty
-  property p_nco_quiet;
-    @(posedge i_clk) disable iff (!i_rst_n) !o_nco.valid;
-  endproperty
   a_pass_when_corr_idle :
   assert property (p_pass_when_corr_idle);
-  a_nco_quiet :
-  assert property (p_nco_quiet);
 `endif
 
 endmodule

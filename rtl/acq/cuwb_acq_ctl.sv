@@ -42,6 +42,11 @@ module cuwb_acq_ctl
     input logic i_res_det,
     input logic [LAG_W-1:0] i_res_lag,
 
+    // sweep
+    input logic i_close,
+    output logic o_searching,
+    output logic o_cand,
+
     output acq_evt_t o_evt
 );
 
@@ -334,16 +339,17 @@ module cuwb_acq_ctl
         state_r <= ACQ_SEARCH;
         cand_valid_r <= 1'b0;
       end else if (dec_stage_r[2] && pass_search_r) begin
+        // the last block of a bin may still end a candidate, but never starts one
         if (!cand_valid_r) begin
-          cand_valid_r <= res_det_r;
-        end else if (res_det_r && close_r) begin
+          cand_valid_r <= res_det_r && !i_close;
+        end else if (res_det_r && !i_close && close_r) begin
           state_r <= ACQ_CONFIRMED;
           cand_valid_r <= 1'b0;
           confirm_r <= 1'b1;
           lag_r <= res_lag_r;
           grid_out_r <= grid_r;
         end else begin
-          cand_valid_r <= res_det_r;
+          cand_valid_r <= res_det_r && !i_close;
           false_det_r  <= 1'b1;
         end
       end
@@ -357,6 +363,8 @@ module cuwb_acq_ctl
   end
 
   assign o_confirm = confirm_r;
+  assign o_searching = (state_r == ACQ_SEARCH);
+  assign o_cand = cand_valid_r;
 
   // pass in flight, up to its result
   always_ff @(posedge i_clk) begin

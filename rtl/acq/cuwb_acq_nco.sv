@@ -1,0 +1,677 @@
+module cuwb_acq_nco
+  import cuwb_pkg::*;
+#(
+    localparam int ANGLE_W = 16,
+    localparam int LD_W = CODE_LEN_W + SPREAD_W,
+    localparam int BLK_LEN_W = LD_W + 3,
+    localparam int RCP_W = 19,
+    localparam int TURN_W = ANGLE_W + 2,
+    localparam int PROD_W = TURN_W + RCP_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // flush, the sample values, symbol starts and the rest of the sfd events are not needed
+    input ctrl_t i_ctrl,
+    input logic [CODE_LEN_W-1:0] i_code_len,
+    input logic [SPREAD_W-1:0] i_spread,
+    input logic signed [NCO_W-1:0] i_nco_start,
+    input logic [NCO_W-1:0] i_bin_step,
+    input logic [BIN_COUNT_W-1:0] i_bin_count,
+
+    input smp_t i_smp,
+    input sym_t i_sym,
+    input sfd_evt_t i_sfd_evt,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // search state of the control
+    input logic i_searching,
+    input logic i_cand,
+    input logic i_confirm,
+    output logic o_close,
+    output logic o_qual_restart,
+
+    // strongest lags and inner product
+    input logic i_pass_done,
+    input logic i_pass_qual,
+    output logic o_use_ref,
+    output logic o_ref_load,
+    output logic o_q_add,
+    output logic o_dot_start,
+    input logic i_dot_busy,
+    input logic i_dot_done,
+    input logic signed [ANGLE_W-1:0] i_dot_angle,
+
+    output nco_ctrl_t o_nco,
+    output logic signed [NCO_W-1:0] o_freq
+);
+
+  localparam int K_LEAD = 15;
+  localparam int D_LEAD = 96;
+  localparam int DIV_STEPS = 25;
+  localparam int DIV_W = $clog2(DIV_STEPS + 1);
+  localparam int REM_W = LD_W + 1;
+  localparam int SYM_SCALED_W = 12;
+  localparam int SYM_SHIFT_W = 4;
+  localparam int SYM_PROD_W = 2 * SYM_SCALED_W;
+  localparam int Y_W = 30;
+  localparam int Y_COUNT_W = 2;
+  localparam int Y_DRAIN = 8;
+  localparam int Q_UPDATES = 63;
+  localparam int Q_COUNT_W = 6;
+  localparam int GEAR_W = 4;
+  localparam int PHASE_SHIFT = 7;
+
+  logic kill;
+  logic first_r;
+  logic running_r;
+  logic match_seen_r;
+  logic stop;
+
+  assign kill = i_ctrl.arm || i_ctrl.abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ctrl.abort) begin
+      first_r      <= 1'b0;
+      running_r    <= 1'b0;
+      match_seen_r <= 1'b0;
+    end else if (i_ctrl.arm) begin
+      first_r      <= 1'b1;
+      running_r    <= 1'b1;
+      match_seen_r <= 1'b0;
+    end else begin
+      first_r <= 1'b0;
+      if (i_sfd_evt.match) begin
+        match_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  assign stop = match_seen_r || i_sfd_evt.match;
+
+  // block length and reciprocal
+  logic [LD_W-1:0] ld_r;
+  logic [BLK_LEN_W-1:0] blk_len;
+  logic [DIV_W-1:0] div_count_r;
+  logic [LD_W-1:0] rem_r;
+  logic [REM_W-1:0] rem_shift;
+  logic [RCP_W-1:0] rcp_r;
+
+  always_ff @(posedge i_clk) begin
+    ld_r <= LD_W'(i_code_len * i_spread);
+  end
+
+  assign blk_len = {ld_r, 3'b0};
+  assign rem_shift = {rem_r, (div_count_r == DIV_W'(DIV_STEPS))};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      div_count_r <= '0;
+    end else if (first_r) begin
+      div_count_r <= DIV_W'(DIV_STEPS);
+    end else if (div_count_r != '0) begin
+      div_count_r <= div_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_r) begin
+      rem_r <= '0;
+      rcp_r <= '0;
+    end else if (div_count_r != '0) begin
+      if (rem_shift >= REM_W'(ld_r)) begin
+        rem_r <= LD_W'(rem_shift - REM_W'(ld_r));
+        rcp_r <= {rcp_r[RCP_W-2:0], 1'b1};
+      end else begin
+        rem_r <= LD_W'(rem_shift);
+        rcp_r <= {rcp_r[RCP_W-2:0], 1'b0};
+      end
+    end
+  end
+
+  // command and decision boundaries
+  logic [CHIP_W-1:0] k_target_r;
+  logic [CHIP_W-1:0] d_target_r;
+  logic k_hit;
+  logic d_hit;
+
+  assign k_hit = running_r && i_smp.valid && (i_smp.chip >= k_target_r);
+  assign d_hit = running_r && i_smp.valid && (i_smp.chip >= d_target_r);
+
+  always_ff @(posedge i_clk) begin
+    if (first_r) begin
+      k_target_r <= CHIP_W'(blk_len) - CHIP_W'(K_LEAD);
+      d_target_r <= CHIP_W'(blk_len) - CHIP_W'(D_LEAD);
+    end else begin
+      if (k_hit) begin
+        k_target_r <= k_target_r + CHIP_W'(blk_len);
+      end
+      if (d_hit) begin
+        d_target_r <= d_target_r + CHIP_W'(blk_len);
+      end
+    end
+  end
+
+  // estimate after confirmation
+  logic est_armed_r;
+  logic [1:0] est_k_r;
+  logic [1:0] est_d_r;
+  logic est_ready_r;
+  logic signed [NCO_W-1:0] est_inc_r;
+  logic signed [NCO_W-1:0] conf_inc_r;
+  logic te_wait_r;
+  logic signed [ANGLE_W-1:0] te_r;
+  logic y_on_r;
+  logic y_stop;
+  logic [3:0] y_drain_r;
+  logic y_angle_start;
+  logic y_angle_done;
+  logic y_angle_busy;
+  logic signed [ANGLE_W-1:0] ts;
+  logic alias_r;
+  logic signed [ANGLE_W+4:0] alias_diff;
+  logic signed [1:0] turn;
+  logic signed [TURN_W-1:0] tf_r;
+  logic mul_start_est_r;
+
+  // sweep, loop and command state
+  logic [BIN_COUNT_W-1:0] bin_r;
+  logic [1:0] dwell_r;
+  logic signed [NCO_W-1:0] up_inc_r;
+  logic signed [NCO_W-1:0] down_inc_r;
+  logic signed [NCO_W-1:0] cur_inc_r;
+  logic restart_r;
+  logic close_r;
+
+  logic loop_armed_r;
+  logic ref_valid_r;
+  logic loop_wait_r;
+  logic loop_pend_r;
+  logic [Q_COUNT_W-1:0] q_count_r;
+  logic [GEAR_W-1:0] updates_r;
+  logic signed [NCO_W-1:0] loop_inc_r;
+  logic signed [NCO_W-1:0] loop_phase_r;
+  logic signed [ANGLE_W-1:0] err_r;
+  logic [2:0] gear_r;
+
+  logic mul_start;
+  logic signed [TURN_W-1:0] mul_a;
+  logic mul_busy;
+  logic mul_done;
+  logic signed [PROD_W-1:0] prod;
+  logic mul_for_loop_r;
+  logic signed [NCO_W-1:0] conv;
+
+  logic cmd_valid_r;
+  logic cmd_est_r;
+  logic signed [NCO_W-1:0] cmd_inc_r;
+  logic signed [NCO_W-1:0] cmd_phase_r;
+  logic signed [NCO_W-1:0] freq_r;
+
+  logic timeout;
+  logic pass_loop;
+  logic dot_loop_r;
+
+  assign timeout = i_sfd_evt.timeout && !i_searching;
+  assign y_stop = d_hit && est_armed_r && (est_d_r == 2'd1);
+  assign pass_loop = i_pass_done && i_pass_qual && ref_valid_r;
+
+  // symbols for the alias check
+  logic sym_take_r;
+  logic sym_first_r;
+  symv_cplx_t sym_val_r;
+  logic [SYMV_W-1:0] sym_or_r;
+  logic [SYM_SHIFT_W-1:0] sym_shift;
+  logic [SYM_SHIFT_W-1:0] sym_shift_r;
+  logic signed [SYMV_W-1:0] sym_re_shifted;
+  logic signed [SYMV_W-1:0] sym_im_shifted;
+  logic signed [SYM_SCALED_W-1:0] ys_re_r;
+  logic signed [SYM_SCALED_W-1:0] ys_im_r;
+  logic signed [SYM_SCALED_W-1:0] yp_re_r;
+  logic signed [SYM_SCALED_W-1:0] yp_im_r;
+  logic [Y_COUNT_W-1:0] y_count_r;
+  logic ys_valid_r;
+  logic yp_valid_r;
+  logic signed [SYM_PROD_W-1:0] y_rr_r;
+  logic signed [SYM_PROD_W-1:0] y_ii_r;
+  logic signed [SYM_PROD_W-1:0] y_ir_r;
+  logic signed [SYM_PROD_W-1:0] y_ri_r;
+  logic y_prod_r;
+  logic y_term_r;
+  logic [1:0] y_add_r;
+  logic signed [SYM_PROD_W:0] y_term_re_r;
+  logic signed [SYM_PROD_W:0] y_term_im_r;
+  logic [Y_W-1:0] y_sum_re;
+  logic [Y_W-1:0] y_sum_im;
+  logic signed [Y_W-1:0] y_re_r;
+  logic signed [Y_W-1:0] y_im_r;
+
+  function automatic logic signed [SYM_SCALED_W-1:0] clamp12(input logic signed [SYMV_W-1:0] v);
+    if (v > SYMV_W'(2 ** (SYM_SCALED_W - 1) - 1)) begin
+      clamp12 = SYM_SCALED_W'(2 ** (SYM_SCALED_W - 1) - 1);
+    end else if (v < -SYMV_W'(2 ** (SYM_SCALED_W - 1))) begin
+      clamp12 = SYM_SCALED_W'(-(2 ** (SYM_SCALED_W - 1)));
+    end else begin
+      clamp12 = SYM_SCALED_W'(v);
+    end
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      sym_take_r <= 1'b0;
+    end else begin
+      sym_take_r <= i_sym.valid && y_on_r && !y_stop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sym_first_r <= (y_count_r == '0);
+    sym_val_r <= i_sym.val;
+    sym_or_r <= (i_sym.val.re[SYMV_W-1] ? ~i_sym.val.re : i_sym.val.re) |
+        (i_sym.val.im[SYMV_W-1] ? ~i_sym.val.im : i_sym.val.im);
+  end
+
+  // the first symbol sets the shift that keeps it within 9 bits
+  always_comb begin
+    sym_shift = '0;
+    for (int s = 1; s <= SYMV_W - 10; s++) begin
+      if ((sym_or_r >> (8 + s)) != '0) begin
+        sym_shift = SYM_SHIFT_W'(s);
+      end
+    end
+    if (!sym_first_r) begin
+      sym_shift = sym_shift_r;
+    end
+  end
+
+  assign sym_re_shifted = sym_val_r.re >>> sym_shift;
+  assign sym_im_shifted = sym_val_r.im >>> sym_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (sym_take_r) begin
+      sym_shift_r <= sym_shift;
+      ys_re_r <= clamp12(sym_re_shifted);
+      ys_im_r <= clamp12(sym_im_shifted);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill || i_confirm) begin
+      ys_valid_r <= 1'b0;
+      yp_valid_r <= 1'b0;
+      y_count_r  <= '0;
+    end else begin
+      ys_valid_r <= sym_take_r;
+      if (sym_take_r && y_count_r != '1) begin
+        y_count_r <= y_count_r + 1'b1;
+      end
+      if (ys_valid_r) begin
+        yp_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ys_valid_r) begin
+      yp_re_r <= ys_re_r;
+      yp_im_r <= ys_im_r;
+      y_rr_r  <= ys_re_r * yp_re_r;
+      y_ii_r  <= ys_im_r * yp_im_r;
+      y_ir_r  <= ys_im_r * yp_re_r;
+      y_ri_r  <= ys_re_r * yp_im_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      y_prod_r <= 1'b0;
+      y_term_r <= 1'b0;
+      y_add_r  <= '0;
+    end else begin
+      y_prod_r <= ys_valid_r && yp_valid_r;
+      y_term_r <= y_prod_r;
+      y_add_r  <= {y_add_r[0], y_term_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (y_prod_r) begin
+      y_term_re_r <= (SYM_PROD_W + 1)'(y_rr_r) + (SYM_PROD_W + 1)'(y_ii_r);
+      y_term_im_r <= (SYM_PROD_W + 1)'(y_ir_r) - (SYM_PROD_W + 1)'(y_ri_r);
+    end
+  end
+
+  cuwb_acq_add #(
+      .WIDTH(Y_W)
+  ) u_y_re (
+      .i_clk  (i_clk),
+      .i_a    (y_re_r),
+      .i_b    (Y_W'(y_term_re_r)),
+      .i_carry(1'b0),
+      .o_sum  (y_sum_re)
+  );
+
+  cuwb_acq_add #(
+      .WIDTH(Y_W)
+  ) u_y_im (
+      .i_clk  (i_clk),
+      .i_a    (y_im_r),
+      .i_b    (Y_W'(y_term_im_r)),
+      .i_carry(1'b0),
+      .o_sum  (y_sum_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_confirm) begin
+      y_re_r <= '0;
+      y_im_r <= '0;
+    end else if (y_add_r[1]) begin
+      y_re_r <= y_sum_re;
+      y_im_r <= y_sum_im;
+    end
+  end
+
+  // alias: the symbol phase step picks the turn of the block estimate
+  assign y_angle_start = (y_drain_r == 4'd1);
+
+  cuwb_acq_vangle #(
+      .IN_W(Y_W)
+  ) u_y_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_kill (kill),
+      .i_start(y_angle_start),
+      .i_x    (y_re_r),
+      .i_y    (y_im_r),
+      .o_busy (y_angle_busy),
+      .o_done (y_angle_done),
+      .o_angle(ts)
+  );
+
+  assign alias_diff = ((ANGLE_W + 5)'(ts) <<< 3) - (ANGLE_W + 5)'(te_r) +
+      (ANGLE_W + 5)'(2 ** (ANGLE_W - 1));
+
+  always_comb begin
+    if (y_count_r < 2'd2) begin
+      turn = '0;
+    end else if ((alias_diff >>> ANGLE_W) > (ANGLE_W + 5)'(1)) begin
+      turn = 2'sd1;
+    end else if ((alias_diff >>> ANGLE_W) < -(ANGLE_W + 5)'(1)) begin
+      turn = -2'sd1;
+    end else begin
+      turn = 2'(alias_diff >>> ANGLE_W);
+    end
+  end
+
+  // reciprocal product, one user at a time
+  assign mul_start = mul_start_est_r || (i_dot_done && dot_loop_r && loop_wait_r);
+  assign mul_a = mul_start_est_r ? tf_r : TURN_W'(i_dot_angle);
+
+  cuwb_acq_mul #(
+      .A_W(TURN_W),
+      .B_W(RCP_W)
+  ) u_mul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_kill (kill),
+      .i_start(mul_start),
+      .i_a    (mul_a),
+      .i_b    (rcp_r),
+      .o_busy (mul_busy),
+      .o_done (mul_done),
+      .o_prod (prod)
+  );
+
+  assign conv = NCO_W'(((prod >>> (6'(RCP_W) + 6'(gear_r))) + PROD_W'(1)) >>> 1);
+
+  // estimate sequence
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill || timeout) begin
+      est_armed_r <= 1'b0;
+      est_k_r <= '0;
+      est_d_r <= '0;
+      est_ready_r <= 1'b0;
+      te_wait_r <= 1'b0;
+      y_on_r <= 1'b0;
+      y_drain_r <= '0;
+      alias_r <= 1'b0;
+      mul_start_est_r <= 1'b0;
+    end else begin
+      mul_start_est_r <= 1'b0;
+      if (i_confirm) begin
+        est_armed_r <= 1'b1;
+        est_k_r <= '0;
+        est_d_r <= '0;
+        est_ready_r <= 1'b0;
+        te_wait_r <= 1'b1;
+        y_on_r <= 1'b1;
+      end
+      if (te_wait_r && !i_dot_busy) begin
+        te_wait_r <= 1'b0;
+      end
+      if (d_hit && est_armed_r && est_d_r != 2'd2) begin
+        est_d_r <= est_d_r + 1'b1;
+      end
+      if (y_stop) begin
+        y_on_r <= 1'b0;
+        y_drain_r <= 4'(Y_DRAIN);
+      end else if (y_drain_r != '0) begin
+        y_drain_r <= y_drain_r - 1'b1;
+      end
+      if (y_angle_done && est_armed_r) begin
+        alias_r <= 1'b1;
+      end
+      if (alias_r) begin
+        alias_r <= 1'b0;
+        mul_start_est_r <= 1'b1;
+      end
+      if (mul_done && !mul_for_loop_r && est_armed_r) begin
+        est_ready_r <= 1'b1;
+      end
+      if (k_hit && est_armed_r && !i_searching) begin
+        est_k_r <= est_k_r + 1'b1;
+        if (est_k_r == 2'd1) begin
+          est_armed_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_confirm) begin
+      conf_inc_r <= cur_inc_r;
+    end
+    if (te_wait_r && !i_dot_busy) begin
+      te_r <= i_dot_angle;
+    end
+    if (alias_r) begin
+      tf_r <= TURN_W'(te_r) + (TURN_W'(turn) <<< ANGLE_W);
+    end
+    if (mul_done && !mul_for_loop_r) begin
+      est_inc_r <= conf_inc_r + conv;
+    end
+  end
+
+  // carrier loop
+  assign o_ref_load = i_pass_done && i_pass_qual && loop_armed_r && !ref_valid_r;
+  assign o_q_add = pass_loop && (q_count_r != Q_COUNT_W'(Q_UPDATES));
+  assign o_dot_start = i_pass_done && !i_dot_busy;
+  assign o_use_ref = ref_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill || timeout || i_confirm) begin
+      loop_armed_r <= 1'b0;
+      ref_valid_r <= 1'b0;
+      loop_wait_r <= 1'b0;
+      loop_pend_r <= 1'b0;
+      dot_loop_r <= 1'b0;
+      mul_for_loop_r <= 1'b0;
+      q_count_r <= '0;
+      updates_r <= '0;
+    end else begin
+      if (cmd_est_r && cmd_valid_r) begin
+        loop_armed_r <= 1'b1;
+      end
+      if (o_ref_load) begin
+        ref_valid_r <= 1'b1;
+      end
+      if (o_dot_start) begin
+        dot_loop_r <= pass_loop;
+      end
+      if (pass_loop) begin
+        loop_wait_r <= 1'b1;
+        if (o_q_add) begin
+          q_count_r <= q_count_r + 1'b1;
+        end
+      end
+      if (mul_start) begin
+        mul_for_loop_r <= !mul_start_est_r;
+      end
+      if (i_dot_done && dot_loop_r && loop_wait_r) begin
+        loop_wait_r <= 1'b0;
+      end
+      if (mul_done && mul_for_loop_r) begin
+        loop_pend_r <= 1'b1;
+        if (updates_r != GEAR_W'(12)) begin
+          updates_r <= updates_r + 1'b1;
+        end
+      end
+      if (k_hit && !i_searching && !(est_armed_r && est_k_r == 2'd1) && loop_pend_r) begin
+        loop_pend_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!mul_for_loop_r) begin
+      gear_r = '0;
+    end else if (updates_r < GEAR_W'(4)) begin
+      gear_r = 3'd3;
+    end else if (updates_r < GEAR_W'(12)) begin
+      gear_r = 3'd4;
+    end else begin
+      gear_r = 3'd5;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dot_done && dot_loop_r && loop_wait_r) begin
+      err_r <= i_dot_angle;
+    end
+    if (cmd_est_r && cmd_valid_r) begin
+      loop_inc_r <= cmd_inc_r;
+    end else if (mul_done && mul_for_loop_r) begin
+      loop_inc_r <= loop_inc_r + conv;
+      loop_phase_r <= NCO_W'(err_r) <<< PHASE_SHIFT;
+    end
+  end
+
+  // sweep and commands
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      bin_r <= '0;
+      dwell_r <= 2'd1;
+      restart_r <= 1'b0;
+      close_r <= 1'b0;
+      cmd_valid_r <= 1'b0;
+      cmd_est_r <= 1'b0;
+      cmd_inc_r <= '0;
+      cmd_phase_r <= '0;
+    end else begin
+      cmd_valid_r <= 1'b0;
+      cmd_est_r <= 1'b0;
+      cmd_inc_r <= '0;
+      cmd_phase_r <= '0;
+      if (timeout) begin
+        restart_r <= 1'b1;
+      end
+      if (first_r) begin
+        cmd_valid_r <= !stop;
+        cmd_inc_r <= i_nco_start;
+      end else if (k_hit && i_searching) begin
+        close_r <= 1'b0;
+        if (restart_r || (i_bin_count != '0 && dwell_r >= 2'd2 && !i_cand)) begin
+          restart_r <= 1'b0;
+          close_r <= 1'b1;
+          dwell_r <= 2'd1;
+          cmd_valid_r <= !stop;
+          if (restart_r || bin_r == i_bin_count) begin
+            bin_r <= '0;
+            cmd_inc_r <= i_nco_start;
+          end else begin
+            bin_r <= bin_r + 1'b1;
+            cmd_inc_r <= bin_r[0] ? down_inc_r - i_bin_step : up_inc_r + i_bin_step;
+          end
+        end else if (dwell_r != 2'd3) begin
+          dwell_r <= dwell_r + 1'b1;
+        end
+      end else if (k_hit && !i_searching) begin
+        close_r <= 1'b0;
+        if (est_armed_r && est_k_r == 2'd1) begin
+          cmd_valid_r <= est_ready_r && !stop;
+          cmd_est_r <= est_ready_r;
+          cmd_inc_r <= est_inc_r;
+        end else if (loop_pend_r) begin
+          cmd_valid_r <= !stop;
+          cmd_inc_r <= loop_inc_r;
+          cmd_phase_r <= loop_phase_r;
+        end
+      end
+    end
+  end
+
+  // running increments of the bins either side of the centre
+  always_ff @(posedge i_clk) begin
+    if (first_r) begin
+      up_inc_r <= i_nco_start;
+      down_inc_r <= i_nco_start;
+      cur_inc_r <= i_nco_start;
+    end else if (cmd_valid_r) begin
+      cur_inc_r <= cmd_inc_r;
+      if (i_searching) begin
+        if (bin_r == '0) begin
+          up_inc_r <= i_nco_start;
+          down_inc_r <= i_nco_start;
+        end else if (bin_r[0]) begin
+          up_inc_r <= cmd_inc_r;
+        end else begin
+          down_inc_r <= cmd_inc_r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      freq_r <= '0;
+    end else if (i_confirm) begin
+      freq_r <= cur_inc_r;
+    end else if (cmd_valid_r && !i_searching) begin
+      freq_r <= cmd_inc_r;
+    end
+  end
+
+  assign o_nco.valid = cmd_valid_r;
+  assign o_nco.inc = cmd_inc_r;
+  assign o_nco.phase = cmd_phase_r;
+  assign o_nco.drift = cmd_inc_r;
+  assign o_freq = i_confirm ? cur_inc_r : (cmd_valid_r && !i_searching) ? cmd_inc_r : freq_r;
+  assign o_close = close_r;
+  assign o_qual_restart = cmd_valid_r && cmd_est_r;
+
+`ifndef SYNTHESIS
+  a_command_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nco.valid |=> !o_nco.valid ##1 !o_nco.valid);
+  a_no_command_after_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) match_seen_r |-> !o_nco.valid);
+  a_estimate_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill)
+      k_hit && !i_searching && est_armed_r && est_k_r == 2'd1 |-> est_ready_r);
+  a_loop_mul_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) mul_start |-> !mul_busy);
+  a_alias_before_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) y_angle_start |-> !y_angle_busy);
+`endif
+
+endmodule
