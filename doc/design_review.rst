@@ -29,23 +29,23 @@ covers it, or says that it has not landed yet.
    * - 3
      - The sweep left a bin before the block's detection was known, so a confirmation came from a block folded in another bin.
      - high
-     - Two blocks per bin, candidate then confirmation, and the bin holds while a confirmation is pending.
-     - not landed yet (sweep not built)
+     - Two blocks per bin, candidate then confirmation. The bin holds while a candidate is pending, and the last block of a bin never becomes a candidate, so both blocks of a confirmation share a bin.
+     - not landed yet (no top-level case sweeps bins)
    * - 4
      - At 40 ppm acquisition needs 7 bins, up to 16 blocks to confirm and about 10 qualified blocks for the carrier loop. A 64-symbol preamble never confirms above about 23 ppm.
      - high
-     - Block-rate carrier loop over qualified blocks. The specification states the minimum preamble (256 symbols at 40 ppm, or a start bin within half a bin).
-     - not landed yet (loop not built)
+     - Block-rate carrier loop over qualified blocks, with the frequency gain falling from 1/8 to 1/32. The interface specification counts the preamble block by block, 256 symbols at 40 ppm with seven bins and 160 with a start bin within half a bin.
+     - not landed yet (no top-level offset case)
    * - 5
      - A 16-sample aligner delay line runs out after 100,000 chips at 40 ppm, so segments land 31 taps apart.
      - high
      - Every second move in one direction is a whole chip, dropped or inserted, and units schedule on "reached or passed".
-     - Drop and insert in every stream consumer at unit level (``make test-unit-acq``, ``make test-unit-sts_corr``). The top-level test at ±40 ppm has not landed, because the aligner only moves with the carrier loop
+     - Drop and insert in every stream consumer at unit level (``make test-unit-acq``, ``make test-unit-sts_corr``). Every NCO command now carries its increment as drift, so the aligner moves after confirmation. The top-level test at ±40 ppm has not landed
    * - 6
      - The timestamp dropped the aligner's sub-sample residual, up to 0.4 ns at 10 ppm.
      - high
-     - The timestamp adds the RMARKER fraction minus the mean fraction over the STS pulses.
-     - not landed yet (the aligner does not move before the carrier loop is built)
+     - The timestamp adds the RMARKER fraction minus the mean fraction over the STS pulses. The first specification of this term had its sign reversed, and the first-path chapter now derives it from the aligner's definition of the fraction.
+     - not landed yet (no top-level offset case, and ``cuwb_fp`` still applies the reversed sign)
    * - 7
      - The preamble pass overran its block, needed a third SRAM access per cycle and could still run when the STS CIR arrived.
      - high
@@ -64,13 +64,13 @@ covers it, or says that it has not landed yet.
    * - 10
      - Two paths 0.5 dB and 120 degrees apart make a single peak lag hop between blocks, read as 41 kHz of offset.
      - medium
-     - Inner product over the candidate's 8 strongest lags, and over the running CIR's 8 strongest taps for the loop.
-     - not landed yet (estimate not built)
+     - Inner product over the candidate's 8 strongest lags for the estimate. The loop takes the inner product with running sums at the 8 strongest lags of its first qualified block, which equal the preamble CIR at those taps.
+     - not landed yet (no top-level case with two close paths at an offset)
    * - 11
      - SFD blocks steer the carrier loop and enter the preamble CIR, so the loop steps the NCO inside the SFD.
      - medium
      - Only qualified blocks steer the loop or enter the CIR, and the loop freezes at the SFD match.
-     - Negative and zero symbols against qualification in ``make test-unit-acq``, and the 64-symbol SFD in ``mp_l127_d2_seg2_sfd64`` (``make test-top``). The loop part has not landed
+     - Negative and zero symbols against qualification in ``make test-unit-acq``, and the 64-symbol SFD in ``mp_l127_d2_seg2_sfd64`` (``make test-top``). The loop reads the qualified flag of each pass, and an assertion in ``cuwb_acq_nco`` checks that no command follows the match in every case of ``make test-top``
    * - 12
      - An insert during a segment's first pulse skips the first-pulse write of two taps, so the previous packet's sums stay there and give two false taps ahead of the path.
      - high
@@ -79,8 +79,8 @@ covers it, or says that it has not landed yet.
    * - 13
      - A strong preamble detected 10 ppm off the centre bin confirms there, and the phase step of 0.65 cycle per block aliases to -0.35, so the NCO ends one turn per block wrong and no block qualifies.
      - high
-     - Hold the bin one more block after confirmation and take the phase step between adjacent despread symbols to choose the alias.
-     - not landed yet (estimate not built)
+     - Hold the bin one more block after confirmation and take the phase step between adjacent despread symbols to choose the turn, limited to one turn either way of the block estimate.
+     - not landed yet (no top-level case off the centre of a bin)
    * - 14
      - At 15 dB final SNR a despread symbol is only 3 dB above noise, so the rule that all eight symbols of a block pass rejects 82% of good blocks.
      - high
