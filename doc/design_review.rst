@@ -3,7 +3,8 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through it. A second set of cases was
-raised against the plan afterwards. Every case below held for the plan, and
+raised against the plan afterwards, and a third (rows 16 to 23) against the
+design of acquisition under offset. Every case below held for the plan, and
 the design carries its fix. The last column names the test or run that
 covers it, or says that it has not landed yet.
 
@@ -91,3 +92,43 @@ covers it, or says that it has not landed yet.
      - high
      - After reset START is refused and ``o_sts_tready`` stays low until FLUSH, written after firmware resets the key unit.
      - Reset in every phase with the old words still offered, START refused until FLUSH (``los_l31_d4_reset_phases``, ``make test-top``)
+   * - 16
+     - At the lowest SNR a dwell of two blocks confirms in 40% of packets at 0.4 turn from the bin centre and 13% at half a bin, and a missed dwell returns only after a full sweep.
+     - high
+     - None in this revision. Narrower bins need a wider ``BIN_COUNT``. The interface specification states the confirmation probability across the bin and that the preamble limit holds only when the offset bin confirms at its first visit.
+     - Monte Carlo of the detection rule (63% averaged over the bin). Open, listed in the known issues
+   * - 17
+     - A strong preamble 1.55 turns from bin 0 confirms there, and the turn clamp of ±1 leaves the NCO one turn per block off, so nothing qualifies and every retry fails the same way.
+     - high
+     - The turn is clamped to ±3 and the estimate widened to 19 bits.
+     - Offset cases of ``make test-top`` compared with the model; no case places a strong preamble two turns from its bin yet
+   * - 18
+     - The one-symbol phase step picks the wrong turn in 4 to 9% of packets at the lowest SNR.
+     - high
+     - The step over two symbols of adjacent sums picks the turn, and the one-symbol step only unwraps it. The estimate is taken between the confirming block and the next, because a candidate block that holds the preamble only in part biases it.
+     - Offset cases of ``make test-top`` compared with the model. The wrong-turn rate has not been measured on the design
+   * - 19
+     - The running sum as loop reference trails the block phase, so 12 updates leave more than 990 Hz in 40% of packets.
+     - high
+     - The reference stays at the first qualified block for twelve updates and accumulates afterwards, and the preamble limit counts sixteen updates.
+     - Block-level loop simulation: below 990 Hz in 98.5% of packets at 8 kHz RMS start error, 95% at 11 kHz
+   * - 20
+     - The preamble limit budgets one false detection in the sweep, while 0.3 false detections per block give 2.6 extra blocks on average over six wrong bins.
+     - medium
+     - The limit budgets the 95th percentile, four extra blocks, and is 312 symbols at 40 ppm.
+     - Stated in the interface specification; no test
+   * - 21
+     - An RMARKER within 68 chips before a block boundary with a short STS offset lets a loop command change the NCO inside segment 0.
+     - low
+     - None. The case is stated as a limit. Deferring the command cannot help, because the same distance recurs in every block.
+     - Not covered
+   * - 22
+     - At 40 ppm the slip saturates about 3,000 symbols after confirmation.
+     - low
+     - Stated as a limit on the preamble length after confirmation.
+     - Not covered
+   * - 23
+     - Open outcomes: a timeout next to a command cycle, the counts at the estimate restart, the alias-check budget and the divide for the reciprocal.
+     - low
+     - A timeout in the cycle before a command cycle turns it into the restart; the restart clears both counts; the budget is restated; the reciprocal is a 25-step restoring division and the product a serial multiply.
+     - Timeout cases of ``make test-top`` compared with the model

@@ -523,22 +523,40 @@ Limits
 * Preamble length against offset. At 40 ppm on channel 9 and ``B = 4,064``
   the sweep needs seven bins (``BIN_COUNT`` 6, ``BIN_STEP`` 2,064). With the
   offset in the last bin and no false detection, blocks 0 to 11 sweep six
-  bins, block 13 confirms block 12, block 14 is held, the estimate acts from
-  block 16, which becomes the qualification reference, and the twelve loop
-  updates of blocks 17 to 28 are applied by the start of block 30. With one
-  block for the preamble start within block 0 and one for a false detection,
-  a packet needs at least 32 blocks, 256 preamble symbols, ahead of the SFD.
-  With ``BIN_COUNT`` 0 and ``NCO_START`` within half a bin of the offset,
-  block 1 confirms and the loop is done by block 18, so 160 preamble symbols
-  suffice. The top-level cases at zero offset run with preambles of 32 to 64
-  symbols, which confirm and qualify but give the loop only a few updates.
+  bins, block 13 confirms block 12, blocks 14 and 15 are held, the estimate
+  acts from block 16, which becomes the qualification reference, and the
+  sixteen loop updates of blocks 17 to 32 are applied by the start of block
+  34. With one block for the preamble start within block 0 and four for
+  false detections in the wrong bins (the 95th percentile at a detection
+  rate of 0.3 per block), a packet needs 39 blocks, 312 preamble symbols,
+  ahead of the SFD. With ``BIN_COUNT`` 0 and ``NCO_START`` within half a bin
+  of the offset, block 1 confirms and the loop is done by block 22, so 184
+  preamble symbols suffice.
+* Confirmation is a probability at the lowest SNR of the requirements (a
+  block peak about 12 dB above the off-peak mean). A dwell of two blocks
+  confirms in 89% of packets at the centre of a bin, 74% a quarter turn off,
+  40% at 0.4 turn and 13% at half a bin, 63% averaged over the bin, from a
+  Monte Carlo of the detection rule. A missed dwell comes back after a full
+  sweep, so the limit above holds only for a packet whose offset bin
+  confirms at its first visit.
+* The sixteen loop updates bring the residual frequency below 990 Hz in
+  98.5% of packets whose estimate error is 8 kHz RMS, and in 95% at 11 kHz
+  RMS, from a block-level simulation of the loop at the lowest SNR.
+* If the RMARKER falls within 68 chips before a block boundary and
+  ``STS_OFFSET`` is shorter than that distance, the SFD match comes after the
+  command cycle of that boundary, and its loop command changes the NCO up to
+  68 chips into segment 0 (about 1.7% of RMARKER positions).
+* The net slip ``o_evt.slip`` saturates at ±127 samples, which a 40 ppm
+  offset reaches about 3,000 symbols of 508 chips after confirmation. A
+  preamble must not run longer than that after confirmation.
 * Frequency result. ``RES_FREQ`` is the increment of the NCO in
   ``2^-24`` cycle per sample, so one LSB is 59.5 Hz and a carrier offset of
   ``x`` ppm on channel 9 (7,987.2 MHz) reads ``x * 134.2``. A positive value
   means that the received carrier is above the local one. For a packet with
-  the preamble of the limit above at the SNR of use case 1, ``RES_FREQ`` is
-  within 16 LSB (952 Hz) of the channel's true offset, the residual that
-  costs less than 1 dB over a 131,072-chip STS segment.
+  the preamble of the limit above at the SNR of use case 1, whose offset bin
+  confirms at its first visit, ``RES_FREQ`` is within 16 LSB (952 Hz) of the
+  channel's true offset in at least 95% of packets. This residual costs
+  less than 1 dB over a 131,072-chip STS segment.
 * The STS window may start up to 511 samples before the STS offset. The STS
   units see the sample stream delayed by 320 cycles, so an STS offset of zero
   is served.

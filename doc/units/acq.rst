@@ -503,13 +503,17 @@ Strongest lags
    block ``b`` and is replaced by the next pass.
 
 Estimate
-   Let block ``b`` confirm the candidate block ``b-1``. With
-   ``l_0`` to ``l_7`` the list of block ``b-1``, ``u[i] = C_(b-1)[l_i]`` and
-   ``v[i] = C_b[l_i]``, the estimate of the phase step per block is
+   Let block ``b`` confirm the candidate block ``b-1``. The estimate is taken
+   between block ``b`` and the next block, which is folded in the same bin,
+   because the candidate block may hold the preamble only in its last part
+   and would bias the step. With ``l_0`` to ``l_7`` the list of block ``b``,
+   ``u[i] = C_b[l_i]`` and ``v[i] = C_(b+1)[l_i]``, the estimate of the phase
+   step per block is
 
    ``te = angle(dot(v, u))``
 
-   which is known only modulo one turn per block.
+   which is known only modulo one turn per block. The pass of block ``b+1``
+   ends at least 47 cycles before ``D_(b+3)``.
 
 Alias
    The despread symbols choose the turn. Let ``y_0, y_1, ...`` be the values
@@ -520,15 +524,23 @@ Alias
 
    .. code-block:: text
 
-      Y  = sum over n >= 1 of y'_n * conj(y'_(n-1))      30 bits signed
-      ts = angle(Y)                                      phase step per symbol
-      k  = clamp((8*ts - te + 2^15) >> 16, -1, 1)
-      tf = te + k * 2^16                                 18 bits signed
+      Y1 = sum over n >= 1 of y'_n * conj(y'_(n-1))      30 bits signed
+      z_n = (y'_n + y'_(n+1)) >>> 1                      for every n with y'_(n+1)
+      Y2 = sum over n >= 2 of z_n * conj(z_(n-2))        30 bits signed
+      c1 = 8 * angle(Y1)                                 step per block, one-symbol lag
+      c2 = 4 * angle(Y2)                                 step per block, two-symbol lag
+      c  = c2 + 2^18 * ((c1 - c2 + 2^17) >> 18)
+      k  = clamp((c - te + 2^15) >> 16, -3, 3)
+      tf = te + k * 2^16                                 19 bits signed
 
-   With fewer than two symbol values ``Y = 0`` and ``k = 0``. A symbol is
-   ``N`` samples, an eighth of a block, so ``8*ts`` is the phase step per
-   block within four turns either way. The clamp keeps the estimate within
-   one turn of the confirmed bin, because a bin is at most one turn wide.
+   A symbol is ``N`` samples, an eighth of a block. ``c1`` resolves the step
+   per block within four turns either way but is noisy at the lowest SNR.
+   ``c2`` is the step over two symbols of adjacent sums, which has about half
+   the noise and a range of two turns, so ``c1`` only chooses its turn. With
+   fewer than four symbol values (no term in ``Y2``) ``c = c1``, and with
+   fewer than two ``k = 0``. The clamp keeps ``tf`` within 19 bits, and a
+   strong preamble can confirm in a bin up to about two turns from the
+   offset.
 
 Estimate command
    The bin is held for one more block after the confirmation, so that blocks
@@ -544,9 +556,10 @@ Carrier loop
    The loop follows the phase of every qualified block against the preamble
    CIR. Its reference lags are the list ``r_0`` to ``r_7`` of the first
    block that qualifies after the estimate command (the qualification
-   reference). The running sums ``Q[i]`` (26 bits signed per component) are
-   loaded with ``C_ref[r_i]`` and are, exactly, the preamble CIR at the taps
-   of these lags for as long as they are updated.
+   reference). The sums ``Q[i]`` (26 bits signed per component) are loaded
+   with ``C_ref[r_i]``. They stay fixed for the first twelve updates, because
+   a running sum of blocks that still rotate trails the current phase and
+   shrinks the error, and then they accumulate the next 63 qualified blocks.
 
    For every later qualified block ``q``, with ``w[i] = C_q[r_i]``:
 
@@ -555,7 +568,7 @@ Carrier loop
       e  = angle(dot(w, Q))                    Q before the update by block q
       g  = 3 for n < 4, 4 for n < 12, 5 otherwise
       inc_l = inc_l + conv(e, g)
-      Q[i]  = Q[i] + w[i]                      for the first 63 blocks after the reference
+      Q[i]  = Q[i] + w[i]                      for 12 <= n < 75
 
    where ``n`` counts the qualified blocks between the reference and block
    ``q``. Block ``q`` sends its correction in ``K_(q+2)``:
@@ -566,8 +579,8 @@ Carrier loop
    1/8 and falls to 1/32 after twelve updates. A block that does not qualify
    changes nothing. Before its correction is sent the loop has already seen
    the next block, so the frequency gain is kept at or below 1/8 to keep the
-   loop stable with that delay. After 63 updates ``Q`` holds 64 blocks like
-   the preamble CIR and is frozen, and the loop keeps running against it.
+   loop stable with that delay. After 75 updates ``Q`` is frozen, and the
+   loop keeps running against it.
 
 Frequency output
    ``o_evt.freq`` is zero from ``arm``. A confirmation sets it to the
@@ -584,7 +597,10 @@ SFD timeout
    whose command cycle follows the timeout cycle, and the sweep starts again
    from ``j = 0`` as after ``arm``. It repeats while the receive window is
    open. A restart pending at a boundary is sent even with
-   ``BIN_COUNT = 0``, because the loop may have moved the NCO.
+   ``BIN_COUNT = 0``, because the loop may have moved the NCO. A timeout in
+   the cycle before ``K_m`` makes ``K_m`` carry the restart in place of any
+   estimate or loop command. A timeout in ``K_m`` itself does not stop the
+   command of ``K_m``, which still sets ``o_evt.freq``.
 
 Abort and arm
    ``abort`` and ``arm`` clear every state of the sweep, the estimate and the
@@ -593,7 +609,10 @@ Abort and arm
 
 Timing
    Boundary ``m`` acts on the result of the pass of block ``m-2``, whose
-   outcome is decided at least 151 cycles before chip ``m*B`` reaches the
-   unit (see Pass timing), and on the symbols up to ``D_m``. The estimate,
-   the alias check and each loop update complete within 80 cycles of the
-   later of these, so every command is ready in its cycle.
+   last lag leaves at least 183 cycles before chip ``m*B`` reaches the unit
+   (see Pass timing). Each loop update completes within 70 cycles of that
+   last lag. The alias check starts from the symbols received before
+   ``D_m`` and completes within 60 cycles, at least 20 cycles before
+   ``K_m``. ``RCP`` is formed by a 25-step restoring division after ``arm``,
+   and ``t * RCP`` by a serial shift-and-add multiply of one 20-bit add per
+   cycle, so no stage holds a divide or a wide multiply.

@@ -5,7 +5,7 @@ module cuwb_acq_nco
     localparam int LD_W = CODE_LEN_W + SPREAD_W,
     localparam int BLK_LEN_W = LD_W + 3,
     localparam int RCP_W = 19,
-    localparam int TURN_W = ANGLE_W + 2,
+    localparam int TURN_W = ANGLE_W + 3,
     localparam int PROD_W = TURN_W + RCP_W + 1
 ) (
     input logic i_clk,
@@ -61,6 +61,9 @@ module cuwb_acq_nco
   localparam int Q_UPDATES = 63;
   localparam int Q_COUNT_W = 6;
   localparam int GEAR_W = 4;
+  localparam int Q_FREEZE = 12;
+  localparam int ALIAS_W = ANGLE_W + 6;
+  localparam int TURN_MAX = 3;
   localparam int PHASE_SHIFT = 7;
 
   logic kill;
@@ -160,6 +163,7 @@ module cuwb_acq_nco
   logic est_ready_r;
   logic signed [NCO_W-1:0] est_inc_r;
   logic signed [NCO_W-1:0] conf_inc_r;
+  logic te_pass_r;
   logic te_wait_r;
   logic signed [ANGLE_W-1:0] te_r;
   logic y_on_r;
@@ -168,10 +172,18 @@ module cuwb_acq_nco
   logic y_angle_start;
   logic y_angle_done;
   logic y_angle_busy;
+  logic w_angle_busy;
+  logic w_angle_done;
   logic signed [ANGLE_W-1:0] ts;
-  logic alias_r;
-  logic signed [ANGLE_W+4:0] alias_diff;
-  logic signed [1:0] turn;
+  logic signed [ANGLE_W-1:0] ts_wide;
+  logic [3:0] alias_r;
+  logic signed [ALIAS_W-1:0] coarse;
+  logic signed [ALIAS_W-1:0] fine;
+  logic signed [ALIAS_W-1:0] unwrap_r;
+  logic signed [ALIAS_W-1:0] fine_r;
+  logic signed [ALIAS_W-1:0] fine_adj_r;
+  logic signed [ALIAS_W-1:0] turn_diff_r;
+  logic signed [2:0] turn;
   logic signed [TURN_W-1:0] tf_r;
   logic mul_start_est_r;
 
@@ -246,6 +258,28 @@ module cuwb_acq_nco
   logic [Y_W-1:0] y_sum_im;
   logic signed [Y_W-1:0] y_re_r;
   logic signed [Y_W-1:0] y_im_r;
+
+  logic signed [SYM_SCALED_W-1:0] z_re;
+  logic signed [SYM_SCALED_W-1:0] z_im;
+  logic signed [SYM_SCALED_W-1:0] z1_re_r;
+  logic signed [SYM_SCALED_W-1:0] z1_im_r;
+  logic signed [SYM_SCALED_W-1:0] z2_re_r;
+  logic signed [SYM_SCALED_W-1:0] z2_im_r;
+  logic [1:0] z_count_r;
+  logic w_any_r;
+  logic signed [SYM_PROD_W-1:0] w_rr_r;
+  logic signed [SYM_PROD_W-1:0] w_ii_r;
+  logic signed [SYM_PROD_W-1:0] w_ir_r;
+  logic signed [SYM_PROD_W-1:0] w_ri_r;
+  logic w_prod_r;
+  logic w_term_r;
+  logic [1:0] w_add_r;
+  logic signed [SYM_PROD_W:0] w_term_re_r;
+  logic signed [SYM_PROD_W:0] w_term_im_r;
+  logic [Y_W-1:0] w_sum_re;
+  logic [Y_W-1:0] w_sum_im;
+  logic signed [Y_W-1:0] w_re_r;
+  logic signed [Y_W-1:0] w_im_r;
 
   function automatic logic signed [SYM_SCALED_W-1:0] clamp12(input logic signed [SYMV_W-1:0] v);
     if (v > SYMV_W'(2 ** (SYM_SCALED_W - 1) - 1)) begin
@@ -323,6 +357,85 @@ module cuwb_acq_nco
     end
   end
 
+  // sums of adjacent symbols, stepped over two symbols
+  assign z_re = SYM_SCALED_W'(((SYM_SCALED_W + 1)'(ys_re_r) + (SYM_SCALED_W + 1)'(yp_re_r)) >>> 1);
+  assign z_im = SYM_SCALED_W'(((SYM_SCALED_W + 1)'(ys_im_r) + (SYM_SCALED_W + 1)'(yp_im_r)) >>> 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill || i_confirm) begin
+      z_count_r <= '0;
+      w_any_r   <= 1'b0;
+    end else if (ys_valid_r && yp_valid_r) begin
+      if (z_count_r != 2'd2) begin
+        z_count_r <= z_count_r + 1'b1;
+      end else begin
+        w_any_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ys_valid_r && yp_valid_r) begin
+      z1_re_r <= z_re;
+      z1_im_r <= z_im;
+      z2_re_r <= z1_re_r;
+      z2_im_r <= z1_im_r;
+      w_rr_r  <= z_re * z2_re_r;
+      w_ii_r  <= z_im * z2_im_r;
+      w_ir_r  <= z_im * z2_re_r;
+      w_ri_r  <= z_re * z2_im_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill) begin
+      w_prod_r <= 1'b0;
+      w_term_r <= 1'b0;
+      w_add_r  <= '0;
+    end else begin
+      w_prod_r <= ys_valid_r && yp_valid_r && (z_count_r == 2'd2);
+      w_term_r <= w_prod_r;
+      w_add_r  <= {w_add_r[0], w_term_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_prod_r) begin
+      w_term_re_r <= (SYM_PROD_W + 1)'(w_rr_r) + (SYM_PROD_W + 1)'(w_ii_r);
+      w_term_im_r <= (SYM_PROD_W + 1)'(w_ir_r) - (SYM_PROD_W + 1)'(w_ri_r);
+    end
+  end
+
+  cuwb_acq_add #(
+      .WIDTH(Y_W)
+  ) u_w_re (
+      .i_clk  (i_clk),
+      .i_a    (w_re_r),
+      .i_b    (Y_W'(w_term_re_r)),
+      .i_carry(1'b0),
+      .o_sum  (w_sum_re)
+  );
+
+  cuwb_acq_add #(
+      .WIDTH(Y_W)
+  ) u_w_im (
+      .i_clk  (i_clk),
+      .i_a    (w_im_r),
+      .i_b    (Y_W'(w_term_im_r)),
+      .i_carry(1'b0),
+      .o_sum  (w_sum_im)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_confirm) begin
+      w_re_r <= '0;
+      w_im_r <= '0;
+    end else if (w_add_r[1]) begin
+      w_re_r <= w_sum_re;
+      w_im_r <= w_sum_im;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || kill) begin
       y_prod_r <= 1'b0;
@@ -389,18 +502,46 @@ module cuwb_acq_nco
       .o_angle(ts)
   );
 
-  assign alias_diff = ((ANGLE_W + 5)'(ts) <<< 3) - (ANGLE_W + 5)'(te_r) +
-      (ANGLE_W + 5)'(2 ** (ANGLE_W - 1));
+  cuwb_acq_vangle #(
+      .IN_W(Y_W)
+  ) u_w_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_kill (kill),
+      .i_start(y_angle_start),
+      .i_x    (w_re_r),
+      .i_y    (w_im_r),
+      .o_busy (w_angle_busy),
+      .o_done (w_angle_done),
+      .o_angle(ts_wide)
+  );
+
+  // the one-symbol step unwraps the two-symbol step, which picks the turn
+  assign coarse = ALIAS_W'(ts) <<< 3;
+  assign fine = ALIAS_W'(ts_wide) <<< 2;
+
+  always_ff @(posedge i_clk) begin
+    if (alias_r[0]) begin
+      unwrap_r <= coarse - fine + ALIAS_W'(2 ** (ANGLE_W + 1));
+      fine_r   <= w_any_r ? fine : coarse;
+    end
+    if (alias_r[1]) begin
+      fine_adj_r <= w_any_r ? fine_r + ((unwrap_r >>> (ANGLE_W + 2)) <<< (ANGLE_W + 2)) : fine_r;
+    end
+    if (alias_r[2]) begin
+      turn_diff_r <= (fine_adj_r - ALIAS_W'(te_r) + ALIAS_W'(2 ** (ANGLE_W - 1))) >>> ANGLE_W;
+    end
+  end
 
   always_comb begin
     if (y_count_r < 2'd2) begin
       turn = '0;
-    end else if ((alias_diff >>> ANGLE_W) > (ANGLE_W + 5)'(1)) begin
-      turn = 2'sd1;
-    end else if ((alias_diff >>> ANGLE_W) < -(ANGLE_W + 5)'(1)) begin
-      turn = -2'sd1;
+    end else if (turn_diff_r > ALIAS_W'(TURN_MAX)) begin
+      turn = 3'(TURN_MAX);
+    end else if (turn_diff_r < -ALIAS_W'(TURN_MAX)) begin
+      turn = -3'(TURN_MAX);
     end else begin
-      turn = 2'(alias_diff >>> ANGLE_W);
+      turn = 3'(turn_diff_r);
     end
   end
 
@@ -432,10 +573,11 @@ module cuwb_acq_nco
       est_k_r <= '0;
       est_d_r <= '0;
       est_ready_r <= 1'b0;
+      te_pass_r <= 1'b0;
       te_wait_r <= 1'b0;
       y_on_r <= 1'b0;
       y_drain_r <= '0;
-      alias_r <= 1'b0;
+      alias_r <= '0;
       mul_start_est_r <= 1'b0;
     end else begin
       mul_start_est_r <= 1'b0;
@@ -444,10 +586,15 @@ module cuwb_acq_nco
         est_k_r <= '0;
         est_d_r <= '0;
         est_ready_r <= 1'b0;
-        te_wait_r <= 1'b1;
+        te_pass_r <= 1'b1;
+        te_wait_r <= 1'b0;
         y_on_r <= 1'b1;
       end
-      if (te_wait_r && !i_dot_busy) begin
+      if (te_pass_r && i_pass_done) begin
+        te_pass_r <= 1'b0;
+        te_wait_r <= 1'b1;
+      end
+      if (te_wait_r && i_dot_done) begin
         te_wait_r <= 1'b0;
       end
       if (d_hit && est_armed_r && est_d_r != 2'd2) begin
@@ -459,11 +606,8 @@ module cuwb_acq_nco
       end else if (y_drain_r != '0) begin
         y_drain_r <= y_drain_r - 1'b1;
       end
-      if (y_angle_done && est_armed_r) begin
-        alias_r <= 1'b1;
-      end
-      if (alias_r) begin
-        alias_r <= 1'b0;
+      alias_r <= {alias_r[2:0], y_angle_done && w_angle_done && est_armed_r};
+      if (alias_r[3]) begin
         mul_start_est_r <= 1'b1;
       end
       if (mul_done && !mul_for_loop_r && est_armed_r) begin
@@ -482,10 +626,10 @@ module cuwb_acq_nco
     if (i_confirm) begin
       conf_inc_r <= cur_inc_r;
     end
-    if (te_wait_r && !i_dot_busy) begin
+    if (te_wait_r && i_dot_done) begin
       te_r <= i_dot_angle;
     end
-    if (alias_r) begin
+    if (alias_r[3]) begin
       tf_r <= TURN_W'(te_r) + (TURN_W'(turn) <<< ANGLE_W);
     end
     if (mul_done && !mul_for_loop_r) begin
@@ -495,7 +639,8 @@ module cuwb_acq_nco
 
   // carrier loop
   assign o_ref_load = i_pass_done && i_pass_qual && loop_armed_r && !ref_valid_r;
-  assign o_q_add = pass_loop && (q_count_r != Q_COUNT_W'(Q_UPDATES));
+  assign o_q_add = pass_loop && (updates_r == GEAR_W'(Q_FREEZE)) &&
+      (q_count_r != Q_COUNT_W'(Q_UPDATES));
   assign o_dot_start = i_pass_done && !i_dot_busy;
   assign o_use_ref = ref_valid_r;
 
@@ -521,9 +666,9 @@ module cuwb_acq_nco
       end
       if (pass_loop) begin
         loop_wait_r <= 1'b1;
-        if (o_q_add) begin
-          q_count_r <= q_count_r + 1'b1;
-        end
+      end
+      if (o_q_add) begin
+        q_count_r <= q_count_r + 1'b1;
       end
       if (mul_start) begin
         mul_for_loop_r <= !mul_start_est_r;
@@ -589,14 +734,14 @@ module cuwb_acq_nco
       if (first_r) begin
         cmd_valid_r <= !stop;
         cmd_inc_r <= i_nco_start;
-      end else if (k_hit && i_searching) begin
+      end else if (k_hit && (i_searching || timeout)) begin
         close_r <= 1'b0;
-        if (restart_r || (i_bin_count != '0 && dwell_r >= 2'd2 && !i_cand)) begin
+        if (restart_r || timeout || (i_bin_count != '0 && dwell_r >= 2'd2 && !i_cand)) begin
           restart_r <= 1'b0;
           close_r <= 1'b1;
           dwell_r <= 2'd1;
           cmd_valid_r <= !stop;
-          if (restart_r || bin_r == i_bin_count) begin
+          if (restart_r || timeout || bin_r == i_bin_count) begin
             bin_r <= '0;
             cmd_inc_r <= i_nco_start;
           end else begin
@@ -671,7 +816,8 @@ module cuwb_acq_nco
   a_loop_mul_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) mul_start |-> !mul_busy);
   a_alias_before_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) y_angle_start |-> !y_angle_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill)
+      y_angle_start |-> !y_angle_busy && !w_angle_busy);
 `endif
 
 endmodule
