@@ -130,5 +130,5 @@ covers it, or says that it has not landed yet.
    * - 23
      - Open outcomes: a timeout next to a command cycle, the counts at the estimate restart, the alias-check budget and the divide for the reciprocal.
      - low
-     - A timeout in the cycle before a command cycle turns it into the restart; the restart clears both counts; the budget is restated; the reciprocal is a 25-step restoring division and the product a serial multiply.
+     - A timeout in the cycle before a command cycle turns that command into the restart, and the restart clears both counts. The budget is restated. The reciprocal is a 25-step restoring division and the product a serial multiply.
      - Timeout cases of ``make test-top`` compared with the model
