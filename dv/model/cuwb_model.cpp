@@ -89,7 +89,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     // units
     Pulse pulse = feed.cycle(t, smp_sts, sfd_evt, pre_fp, abort);
     fe.count_blank(t, feed.seg_state());
-    fe.cycle(t, NcoCtrl(), acq_evt.confirm, feed_evt.done, abort);
+    fe.cycle(t, acq.nco(t), acq_evt.confirm, feed_evt.done, abort);
     acq.cycle(t, smp, sym, sfd_evt.match, sfd_evt.timeout, abort);
     sfd.cycle(t, smp, blk, acq_evt, abort);
     fp.cycle(t, pre_cir, sts_cir, acq_evt.blk_start, sfd_evt.match, feed.win_base(), fe.slip(t), feed.frac_sum,
@@ -108,10 +108,10 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     // events while running
     if (acq_evt.confirm) {
       events |= EV_PRE_CONFIRM;
-      captured.freq = acq_evt.freq;
       if (confirm_cycle < 0) confirm_cycle = t;
     }
     if (acq_evt.false_det) cnt_false_det = std::min(cnt_false_det + 1, 65535);
+    if (sfd_evt.match && !(events & EV_SFD_MATCH)) captured.freq = acq_evt.freq;
     if (sfd_evt.match) events |= EV_SFD_MATCH;
     if (sfd_evt.timeout) {
       events |= EV_SFD_TIMEOUT;

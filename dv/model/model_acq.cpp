@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <iterator>
 
 #include "model_units.h"
 
@@ -15,7 +16,45 @@ int bit_length(unsigned __int128 value) {
   return bits;
 }
 
+int64_t mag(int64_t v) { return v >= 0 ? v : -v - 1; }
+
+std::vector<Cplx> sc12(const std::vector<Cplx>& values) {
+  int64_t all = 0;
+  for (const Cplx& v : values) all |= mag(v.re) | mag(v.im);
+  int shift = 0;
+  while ((all >> shift) >= 2048) ++shift;
+  std::vector<Cplx> out;
+  for (const Cplx& v : values) out.push_back({v.re >> shift, v.im >> shift});
+  return out;
+}
+
 }  // namespace
+
+int Acq::angle(const Cplx& value) {
+  if (value.re == 0 && value.im == 0) return 0;
+  Cplx scaled = sc12({value})[0];
+  return Notch::angle(scaled.re, scaled.im);
+}
+
+Cplx Acq::dot(const std::vector<Cplx>& a, const std::vector<Cplx>& b) {
+  std::vector<Cplx> x = sc12(a);
+  std::vector<Cplx> y = sc12(b);
+  Cplx sum;
+  for (size_t i = 0; i < x.size(); ++i) {
+    sum.re += x[i].re * y[i].re + x[i].im * y[i].im;
+    sum.im += x[i].im * y[i].re - x[i].re * y[i].im;
+  }
+  check_signed(sum.re, 28, "inner product");
+  check_signed(sum.im, 28, "inner product");
+  return sum;
+}
+
+int64_t Acq::conv(int64_t t, int g) const { return (((t * rcp_) >> (19 + g)) + 1) >> 1; }
+
+int64_t Acq::bin_inc(int j) const {
+  int64_t k = (j & 1) ? (j + 1) / 2 : -(j / 2);
+  return wrap(cfg_.nco_start + k * int64_t(cfg_.bin_step), NCO_W);
+}
 
 void Acq::arm(const Config& config) {
   cfg_ = config;
@@ -45,6 +84,147 @@ void Acq::arm(const Config& config) {
   ref1_ = Cplx();
   mean_ = 0;
   stopped_ = false;
+
+  // frequency search
+  commands.clear();
+  estimates.clear();
+  loop_errors.clear();
+  rcp_ = (int64_t(1) << 24) / (int64_t(config.code_len) * config.spread);
+  bin_ = 0;
+  dwell_ = 1;
+  restart_pending_ = false;
+  inc_bin_ = bin_inc(0);
+  inc_confirm_ = 0;
+  inc_loop_ = 0;
+  next_boundary_ = 1;
+  next_decision_ = 1;
+  closed_.clear();
+  last_block_ = BlockResult();
+  nco_out_.clear();
+  freq_out_.clear();
+  clear_search();
+  send(2, 0, CMD_SWEEP, cfg_.nco_start, 0);
+}
+
+void Acq::clear_search() {
+  est_pending_ = false;
+  est_boundary_ = 0;
+  alias_open_ = false;
+  alias_count_ = 0;
+  alias_sum_ = Cplx();
+  loop_active_ = false;
+  loop_ref_set_ = false;
+  loop_n_ = 0;
+  loop_cmd_.clear();
+}
+
+void Acq::send(int64_t t, int64_t m, int kind, int64_t inc, int64_t phase) {
+  NcoCommand command;
+  command.cycle = t;
+  command.boundary = m;
+  command.kind = kind;
+  command.ctrl.valid = true;
+  command.ctrl.inc = wrap(inc, NCO_W);
+  command.ctrl.phase = wrap(phase, NCO_W);
+  command.ctrl.drift = command.ctrl.inc;
+  nco_out_[t] = command.ctrl;
+  if (kind != CMD_SWEEP) freq_out_[t] = command.ctrl.inc;
+  commands.push_back(command);
+}
+
+// K_m: sweep while searching, estimate and loop commands once confirmed
+void Acq::boundary(int64_t t, int64_t m) {
+  if (match_cycle_ >= 0) return;
+  if (!confirmed) {
+    if (restart_pending_) {
+      restart_pending_ = false;
+      bin_ = 0;
+    } else if (cfg_.bin_count > 0 && dwell_ >= 2 && !have_candidate) {
+      bin_ = bin_ == cfg_.bin_count ? 0 : bin_ + 1;
+    } else {
+      dwell_ = std::min(dwell_ + 1, 3);
+      return;
+    }
+    dwell_ = 1;
+    inc_bin_ = bin_inc(bin_);
+    closed_[m - 1] = true;
+    send(t, m, CMD_SWEEP, inc_bin_, 0);
+    return;
+  }
+
+  if (est_pending_ && m == est_boundary_) {
+    est_pending_ = false;
+    est_.ts = alias_count_ >= 2 ? angle(alias_sum_) : 0;
+    est_.k = alias_count_ >= 2 ? int(clamp((8 * int64_t(est_.ts) - est_.te + 32768) >> 16, -1, 1)) : 0;
+    est_.tf = est_.te + est_.k * 65536;
+    est_.symbols = alias_count_;
+    estimates.push_back(est_);
+    inc_loop_ = wrap(inc_confirm_ + conv(est_.tf, 0), NCO_W);
+    send(t, m, CMD_ESTIMATE, inc_loop_, 0);
+
+    // qualification restarts with the new increment
+    has_ref_ = false;
+    mean_ = 0;
+    sym_acc_.clear();
+    loop_active_ = true;
+    loop_ref_set_ = false;
+    loop_n_ = 0;
+    return;
+  }
+
+  auto found = loop_cmd_.find(m);
+  if (found != loop_cmd_.end()) {
+    send(t, m, CMD_LOOP, found->second.first, found->second.second);
+    loop_cmd_.erase(found);
+  }
+}
+
+// D_m closes the symbols of the alias check
+void Acq::decision(int64_t m) {
+  if (alias_open_ && m == est_boundary_) alias_open_ = false;
+}
+
+void Acq::alias_symbol(const Cplx& val) {
+  if (alias_count_ == 0) {
+    alias_shift_ = 0;
+    while (((mag(val.re) | mag(val.im)) >> alias_shift_) >= 512) ++alias_shift_;
+  }
+  Cplx y{clamp(val.re >> alias_shift_, -2048, 2047), clamp(val.im >> alias_shift_, -2048, 2047)};
+  if (alias_count_ > 0) {
+    alias_sum_.re += y.re * alias_prev_.re + y.im * alias_prev_.im;
+    alias_sum_.im += y.im * alias_prev_.re - y.re * alias_prev_.im;
+    check_signed(alias_sum_.re, 30, "alias sum");
+    check_signed(alias_sum_.im, 30, "alias sum");
+  }
+  alias_prev_ = y;
+  ++alias_count_;
+}
+
+void Acq::loop_block(const BlockResult& result) {
+  std::vector<Cplx> w;
+  if (!loop_ref_set_) {
+    loop_ref_set_ = true;
+    loop_lag_ = result.key_lag;
+    loop_sum_.clear();
+    for (int lag : loop_lag_) loop_sum_.push_back(result.cir[lag]);
+    loop_n_ = 0;
+    return;
+  }
+  for (int lag : loop_lag_) w.push_back(result.cir[lag]);
+  int e = angle(dot(w, loop_sum_));
+  int g = loop_n_ < 4 ? 3 : (loop_n_ < 12 ? 4 : 5);
+  inc_loop_ = wrap(inc_loop_ + conv(e, g), NCO_W);
+  if (loop_n_ < 63) {
+    for (size_t i = 0; i < w.size(); ++i) {
+      loop_sum_[i].re += w[i].re;
+      loop_sum_[i].im += w[i].im;
+      check_signed(loop_sum_[i].re, PRE_W, "loop sum");
+      check_signed(loop_sum_[i].im, PRE_W, "loop sum");
+    }
+  }
+  ++loop_n_;
+  loop_errors.push_back({result.block, e});
+  loop_cmd_[result.block + 2] = {inc_loop_, 128 * int64_t(e)};
 }
 
 int Acq::dist(int a, int b) const {
@@ -125,26 +305,34 @@ BlockResult Acq::correlate(int64_t block) {
   std::stable_sort(order.begin(), order.end(), [&](int a, int b) { return power[a] > power[b]; });
   order.resize(ACQ_STRONG);
   result.strong_lag = order;
+
+  // list of the estimate and the loop, on 24-bit keys
+  std::vector<int> keyed(n_);
+  for (int lag = 0; lag < n_; ++lag) keyed[lag] = lag;
+  std::stable_sort(keyed.begin(), keyed.end(), [&](int a, int b) { return (power[a] >> 15) > (power[b] >> 15); });
+  keyed.resize(ACQ_STRONG);
+  result.key_lag = keyed;
   return result;
 }
 
 void Acq::evaluate(BlockResult& result) {
   result.evaluated = true;
+  bool det = result.det && !result.closed;
   if (!have_candidate) {
-    if (result.det) {
+    if (det) {
       candidate = result.peak_lag;
       have_candidate = true;
       result.outcome = OUT_CANDIDATE;
     } else {
       result.outcome = OUT_NONE;
     }
-  } else if (result.det && dist(result.peak_lag, candidate) <= cfg_.lag_tol) {
+  } else if (det && dist(result.peak_lag, candidate) <= cfg_.lag_tol) {
     result.outcome = OUT_CONFIRM;
     have_candidate = false;
     confirm_state(result.peak_lag, result.block);
   } else {
     ++false_dets;
-    if (result.det) {
+    if (det) {
       candidate = result.peak_lag;
       result.outcome = OUT_FALSE_CANDIDATE;
     } else {
@@ -207,12 +395,17 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
     stopped_ = true;
     beats_.clear();
     events_.clear();
+    nco_out_.clear();
+    freq_out_.erase(freq_out_.upper_bound(t), freq_out_.end());
+    freq_out_[t + 1] = 0;
     return;
   }
 
   // sfd events
   if (match && match_cycle_ < 0) {
     match_cycle_ = t;
+    nco_out_.erase(nco_out_.upper_bound(t), nco_out_.end());
+    freq_out_.erase(freq_out_.upper_bound(t), freq_out_.end());
     for (auto& block : blocks) {
       auto first = first_lag_cycle_.find(block.block);
       if (first == first_lag_cycle_.end() || block.pass_start > t || t >= first->second || !block.qualified) continue;
@@ -225,12 +418,20 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
     confirmed = false;
     have_candidate = false;
     timeout_cycle_ = t;
+    clear_search();
+    restart_pending_ = true;
+  }
+
+  // decision points come before the symbol of the same cycle
+  if (smp.valid) {
+    while (chip_reached(smp.chip, uint32_t(zext(uint64_t(next_decision_ * b_ - 96), CHIP_W)))) decision(next_decision_++);
   }
 
   // symbol values
   if (sym.valid && confirmed) add_symbol(sym.start, sym.val);
+  if (sym.valid && alias_open_ && t > alias_from_) alias_symbol(sym.val);
 
-  // fold, block starts and pass starts
+  // fold, block starts, command cycles and pass starts
   if (smp.valid) {
     fold(smp);
     int64_t chip = smp.chip;
@@ -238,6 +439,8 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
       events_[t + 2].blk_start = true;
       ++next_blk_start_;
     }
+    while (chip_reached(smp.chip, uint32_t(zext(uint64_t(next_boundary_ * b_ - 15), CHIP_W))))
+      boundary(t + 1, next_boundary_++);
     int64_t qofs = int64_t(cfg_.code_len) * cfg_.spread + 64;
     if (pending_start_ < 0 && chip >= (next_pass_ + 1) * b_ + qofs) {
       pending_start_ = t + 2;
@@ -252,8 +455,10 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
     BlockResult result = correlate(pending_block_);
     folds_.erase(pending_block_);
     result.pass_start = t;
+    result.closed = closed_.count(result.block) != 0;
     if (!confirmed && timeout_cycle_ < t) evaluate(result);
     if (confirmed && result.outcome != OUT_CONFIRM) qualify(result);
+    if (result.qualified && loop_active_) loop_block(result);
     if (match_cycle_ == t) result.qualified = false;
 
     int64_t first_lag = t + cfg_.code_len + 8;
@@ -275,9 +480,29 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
       evt.confirm = true;
       evt.lag = confirm_lag;
       evt.grid = confirm_grid;
+      inc_confirm_ = inc_bin_;
+      freq_out_[outcome_cycle] = inc_confirm_;
+
+      // estimate from the candidate block and this one
+      std::vector<Cplx> u, v;
+      for (int lag : last_block_.key_lag) {
+        u.push_back(last_block_.cir[lag]);
+        v.push_back(result.cir[lag]);
+      }
+      est_ = FreqEstimate();
+      est_.block = result.block;
+      est_.te = angle(dot(v, u));
+      if (last_block_.block != result.block - 1 || last_block_.key_lag.empty())
+        range_warnings().push_back("confirmation without the candidate block before it");
+      clear_search();
+      est_pending_ = true;
+      est_boundary_ = result.block + 3;
+      alias_open_ = true;
+      alias_from_ = outcome_cycle;
     } else if (result.outcome == OUT_FALSE || result.outcome == OUT_FALSE_CANDIDATE) {
       events_[outcome_cycle].false_det = true;
     }
+    last_block_ = result;
     blocks.push_back(result);
   }
 }
@@ -288,11 +513,19 @@ BlkBeat Acq::blk(int64_t t) const {
 }
 
 AcqEvt Acq::evt(int64_t t) const {
+  AcqEvt evt;
   auto found = events_.find(t);
-  if (found == events_.end()) return {};
-  AcqEvt evt = found->second;
+  if (found != events_.end()) evt = found->second;
   if (match_cycle_ >= 0 && match_cycle_ < t) evt.blk_start = false;
+  auto freq = freq_out_.upper_bound(t);
+  evt.freq = freq == freq_out_.begin() ? 0 : std::prev(freq)->second;
   return evt;
+}
+
+NcoCtrl Acq::nco(int64_t t) const {
+  auto found = nco_out_.find(t);
+  if (found == nco_out_.end() || (match_cycle_ >= 0 && match_cycle_ < t)) return {};
+  return found->second;
 }
 
 }  // namespace cuwb

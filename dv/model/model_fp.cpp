@@ -202,7 +202,7 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
   int64_t delta = log_code(fp_code) - log_code(uint32_t(eval.noise));
   res.quality = int(std::max<int64_t>(0, (771 * delta + 2048) >> 12));
   int64_t units = int64_t(cfg_.seg_count) * cfg_.seg_len;
-  res.frac_term = int64_t((frac_sum + 128 * uint64_t(units)) / (256 * uint64_t(units))) - int64_t((frac_rmarker + 2) / 4);
+  res.frac_term = int64_t((frac_rmarker + 2) / 4) - int64_t((frac_sum + 128 * uint64_t(units)) / (256 * uint64_t(units)));
   int64_t sample = int64_t(win_base) - 2 * int64_t(cfg_.sts_offset) + res.fp_tap + slip;
   res.ts_rel = wrap(64 * sample + res.fp_frac + res.frac_term, TS_W);
   return res;

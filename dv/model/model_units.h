@@ -177,7 +177,28 @@ struct BlockResult {
   int64_t qual_metric = 0;
   std::vector<Cplx> cir;
   std::vector<int> strong_lag;
+  std::vector<int> key_lag;
+  bool closed = false;
 };
+
+struct NcoCommand {
+  int64_t cycle = 0;
+  int64_t boundary = 0;
+  int kind = 0;
+  NcoCtrl ctrl;
+};
+
+struct FreqEstimate {
+  int64_t block = 0;
+  int te = 0;
+  int ts = 0;
+  int k = 0;
+  int tf = 0;
+  int symbols = 0;
+};
+
+// kinds of NCO command
+enum CommandKind { CMD_SWEEP = 0, CMD_ESTIMATE = 1, CMD_LOOP = 2 };
 
 // outcome codes of an evaluated block
 enum Outcome { OUT_NONE = 0, OUT_CANDIDATE = 1, OUT_CONFIRM = 2, OUT_FALSE = 3, OUT_FALSE_CANDIDATE = 4 };
@@ -189,6 +210,7 @@ class Acq {
   int64_t match_cycle() const { return match_cycle_; }
   BlkBeat blk(int64_t t) const;
   AcqEvt evt(int64_t t) const;
+  NcoCtrl nco(int64_t t) const;
 
   // block-level calls, also used by the unit testbench
   void fold(const Smp& smp);
@@ -197,8 +219,15 @@ class Acq {
   void qualify(BlockResult& result);
   void add_symbol(uint32_t start, const Cplx& val);
   void confirm_state(int lag, int64_t block);
+  static int angle(const Cplx& value);
+  static Cplx dot(const std::vector<Cplx>& a, const std::vector<Cplx>& b);
+  int64_t conv(int64_t t, int g) const;
+  int64_t bin_inc(int j) const;
 
   std::vector<BlockResult> blocks;
+  std::vector<NcoCommand> commands;
+  std::vector<FreqEstimate> estimates;
+  std::vector<std::pair<int64_t, int>> loop_errors;
   bool confirmed = false;
   bool have_candidate = false;
   int candidate = 0;
@@ -229,6 +258,43 @@ class Acq {
   Cplx ref1_;
   int64_t mean_ = 0;
   bool stopped_ = false;
+
+  // frequency search
+  void boundary(int64_t t, int64_t m);
+  void decision(int64_t m);
+  void send(int64_t t, int64_t m, int kind, int64_t inc, int64_t phase);
+  void clear_search();
+  void alias_symbol(const Cplx& val);
+  void loop_block(const BlockResult& result);
+
+  int64_t rcp_ = 0;
+  int bin_ = 0;
+  int dwell_ = 1;
+  bool restart_pending_ = false;
+  int64_t inc_bin_ = 0;
+  int64_t inc_confirm_ = 0;
+  int64_t inc_loop_ = 0;
+  int64_t next_boundary_ = 1;
+  int64_t next_decision_ = 1;
+  std::map<int64_t, bool> closed_;
+  BlockResult last_block_;
+  bool est_pending_ = false;
+  int64_t est_boundary_ = 0;
+  FreqEstimate est_;
+  bool alias_open_ = false;
+  int64_t alias_from_ = 0;
+  int alias_shift_ = 0;
+  int alias_count_ = 0;
+  Cplx alias_prev_;
+  Cplx alias_sum_;
+  bool loop_active_ = false;
+  bool loop_ref_set_ = false;
+  std::vector<int> loop_lag_;
+  std::vector<Cplx> loop_sum_;
+  int loop_n_ = 0;
+  std::map<int64_t, std::pair<int64_t, int64_t>> loop_cmd_;
+  std::map<int64_t, NcoCtrl> nco_out_;
+  std::map<int64_t, int64_t> freq_out_;
 };
 
 struct SfdEvt {
