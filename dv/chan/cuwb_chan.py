@@ -36,6 +36,11 @@ REG_RX_TIMEOUT = 0x06C
 REG_PRE_CODE0 = 0x080
 REG_SFD_PAT0 = 0x0A0
 
+# RES_FREQ accuracy and the preamble it needs, with and without the sweep
+FREQ_TOL = 16
+FREQ_PSR_SWEEP = 256
+FREQ_PSR_CENTRED = 160
+
 # DONE and every event that ends a packet without a result
 IRQ_PACKET_END = 0x1EB
 
@@ -445,6 +450,10 @@ def generate(case, seed=None):
 
     rx_timeout = (rmarker + case["rx_margin_chips"] + 255) // 256
     truth_extra = {}
+
+    # preamble long enough for the stated frequency accuracy
+    if case["psr"] >= FREQ_PSR_SWEEP or (case.get("bin_count", 0) == 0 and case["psr"] >= FREQ_PSR_CENTRED):
+        truth_extra["freq_tol"] = FREQ_TOL
     if tone_power:
         truth_extra["cw_db"] = f"{10 * np.log10(tone_power / noise_power):.2f}"
         truth_extra["cw_rms"] = f"{np.sqrt(tone_power / 2) * scale:.4f}"

@@ -25,6 +25,7 @@ package cuwb_tb_pkg;
   localparam logic [11:0] REG_RES_FLAGS = 12'h100;
   localparam logic [11:0] REG_RES_TS_LO = 12'h104;
   localparam logic [11:0] REG_RES_TS_HI = 12'h108;
+  localparam logic [11:0] REG_RES_FREQ = 12'h118;
   localparam logic [11:0] REG_RES_LAST = 12'h13C;
   localparam logic [11:0] REG_CIR_SEL = 12'h200;
   localparam logic [11:0] REG_CIR_WIN = 12'h800;
@@ -718,6 +719,7 @@ package cuwb_tb_pkg;
     longint segment_first[4];
     longint segment_last[4];
     bit flush_with_start;
+    logic [23:0] res_freq;
 
     function new(tb_case tc, virtual cuwb_sys_if sys, virtual cuwb_apb_if apb_vif, virtual cuwb_adc_if adc_vif,
                  virtual cuwb_axis_if axis_vif);
@@ -945,6 +947,7 @@ package cuwb_tb_pkg;
         if (addr == REG_RES_FLAGS) res_flags = data;
         if (addr == REG_RES_TS_LO) res_ts[31:0] = data;
         if (addr == REG_RES_TS_HI) res_ts[63:32] = data;
+        if (addr == REG_RES_FREQ) res_freq = data[23:0];
       end
       apb.read(REG_CNT_FALSE_DET, data);
       sb.check("CNT_FALSE_DET", model.reg_value(REG_CNT_FALSE_DET), data);
@@ -1013,6 +1016,14 @@ package cuwb_tb_pkg;
         sb.check_near("first path at the RMARKER in 1/64 sample", 64.0 * fp_sample, real'(rel), tolerance);
       $display("INFO case %s seed %0d first path %.3f samples, measured %.3f, error %.3f ns", tc.name, tc.seed,
                fp_sample, real'(rel) / 64.0, (real'(rel) / 64.0 - fp_sample) * TAP_NS);
+
+      // frequency against the channel, where the preamble meets the stated limit
+      if (tc.truth.exists("freq_tol")) begin
+        sb.check_near("RES_FREQ against the true offset", tc.truth_real("freq_inc"), real'(signed'(res_freq)),
+                      tc.truth_real("freq_tol"));
+        $display("INFO case %s seed %0d RES_FREQ %0d, true offset %.2f", tc.name, tc.seed, signed'(res_freq),
+                 tc.truth_real("freq_inc"));
+      end
 
       // latency from the arrival of the last STS chip
       last_chip_cycle = adc.chip0_cycle + tc.truth_int("last_sts_chip") + longint'(fp_sample / 2.0) -
