@@ -15,6 +15,9 @@ struct UnitState {
   RegFile regs;
   Acq acq;
   BlockResult block;
+  int64_t acq_cycle = 0;
+  NcoCtrl acq_nco;
+  AcqEvt acq_evt;
   StsCorr corr;
   ChipRecord corr_record;
   BankReady ready;
@@ -167,6 +170,52 @@ void cuwb_model_cfg_write(int addr, unsigned data) { unit().regs.write(addr, dat
 void cuwb_model_acq_start(void) {
   unit().acq.arm(unit().regs.config());
   unit().block = BlockResult();
+  unit().acq_cycle = 0;
+  unit().acq_nco = NcoCtrl();
+  unit().acq_evt = AcqEvt();
+}
+
+void cuwb_model_acq_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int sym_valid, int sym_start,
+                          int sym_re, int sym_im, int match, int timeout, int abort) {
+  UnitState& state = unit();
+  int64_t t = ++state.acq_cycle;
+  Smp smp;
+  smp.valid = valid != 0;
+  smp.chip = uint32_t(chip);
+  smp.s0 = {re0, im0};
+  smp.s1 = {re1, im1};
+  SymOut sym;
+  sym.valid = sym_valid != 0;
+  sym.start = uint32_t(sym_start);
+  sym.val = {sym_re, sym_im};
+  state.acq_nco = state.acq.nco(t);
+  state.acq_evt = state.acq.evt(t);
+  state.acq.cycle(t, smp, sym, match != 0, timeout != 0, abort != 0);
+}
+
+long long cuwb_model_acq_out(int field) {
+  const NcoCtrl& nco = unit().acq_nco;
+  const AcqEvt& evt = unit().acq_evt;
+  switch (field) {
+    case CUWB_ACQ_OUT_NCO_VALID:
+      return nco.valid;
+    case CUWB_ACQ_OUT_NCO_INC:
+      return nco.inc;
+    case CUWB_ACQ_OUT_NCO_PHASE:
+      return nco.phase;
+    case CUWB_ACQ_OUT_NCO_DRIFT:
+      return nco.drift;
+    case CUWB_ACQ_OUT_FREQ:
+      return evt.freq;
+    case CUWB_ACQ_OUT_CONFIRM:
+      return evt.confirm;
+    case CUWB_ACQ_OUT_FALSE_DET:
+      return evt.false_det;
+    case CUWB_ACQ_OUT_BLK_START:
+      return evt.blk_start;
+    default:
+      return 0;
+  }
 }
 
 void cuwb_model_acq_sample(int chip, int re0, int im0, int re1, int im1) {

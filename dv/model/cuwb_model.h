@@ -56,6 +56,12 @@ int cuwb_model_acq_block(int block, int evaluate);
 int cuwb_model_acq_lag(int lag, int field);
 // Result of the last block, field as CUWB_ACQ_* below.
 long long cuwb_model_acq_result(int field);
+// One cycle of the whole unit after cuwb_model_acq_start, the first call being cycle A+1, with the inputs of
+// that cycle. Sample, symbol and block calls above must not be mixed with it in one packet.
+void cuwb_model_acq_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int sym_valid, int sym_start,
+                          int sym_re, int sym_im, int match, int timeout, int abort);
+// o_nco and o_evt in the cycle last stepped, field as CUWB_ACQ_OUT_* below.
+long long cuwb_model_acq_out(int field);
 
 // cuwb_sts_corr: one delayed stream cycle with its pulse; returns 1 in a cycle with bank ready
 void cuwb_model_corr_start(void);
@@ -130,6 +136,16 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_ACQ_QUALIFIED 8
 #define CUWB_ACQ_SYM_COUNT 9
 #define CUWB_ACQ_METRIC 10
+
+// acq cycle outputs
+#define CUWB_ACQ_OUT_NCO_VALID 0
+#define CUWB_ACQ_OUT_NCO_INC 1
+#define CUWB_ACQ_OUT_NCO_PHASE 2
+#define CUWB_ACQ_OUT_NCO_DRIFT 3
+#define CUWB_ACQ_OUT_FREQ 4
+#define CUWB_ACQ_OUT_CONFIRM 5
+#define CUWB_ACQ_OUT_FALSE_DET 6
+#define CUWB_ACQ_OUT_BLK_START 7
 
 // fp result fields
 #define CUWB_FP_NO_FP 0
