@@ -3,7 +3,8 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through it. A second set of cases was
-raised against the plan afterwards. Every case below held for the plan, and
+raised against the plan afterwards, and a third (rows 16 to 23) against the
+design of acquisition under offset. Every case below held for the plan, and
 the design carries its fix. The last column names the test or run that
 covers it, or says that it has not landed yet.
 
@@ -29,23 +30,23 @@ covers it, or says that it has not landed yet.
    * - 3
      - The sweep left a bin before the block's detection was known, so a confirmation came from a block folded in another bin.
      - high
-     - Two blocks per bin, candidate then confirmation, and the bin holds while a confirmation is pending.
-     - not landed yet (sweep not built)
+     - Two blocks per bin, candidate then confirmation. The bin holds while a candidate is pending, and the last block of a bin never becomes a candidate, so both blocks of a confirmation share a bin.
+     - not landed yet (no top-level case sweeps bins)
    * - 4
      - At 40 ppm acquisition needs 7 bins, up to 16 blocks to confirm and about 10 qualified blocks for the carrier loop. A 64-symbol preamble never confirms above about 23 ppm.
      - high
-     - Block-rate carrier loop over qualified blocks. The specification states the minimum preamble (256 symbols at 40 ppm, or a start bin within half a bin).
-     - not landed yet (loop not built)
+     - Block-rate carrier loop over qualified blocks, with the frequency gain falling from 1/8 to 1/32. The interface specification counts the preamble block by block, 256 symbols at 40 ppm with seven bins and 160 with a start bin within half a bin.
+     - not landed yet (no top-level offset case)
    * - 5
      - A 16-sample aligner delay line runs out after 100,000 chips at 40 ppm, so segments land 31 taps apart.
      - high
      - Every second move in one direction is a whole chip, dropped or inserted, and units schedule on "reached or passed".
-     - Drop and insert in every stream consumer at unit level (``make test-unit-acq``, ``make test-unit-sts_corr``). The top-level test at ±40 ppm has not landed, because the aligner only moves with the carrier loop
+     - Drop and insert in every stream consumer at unit level (``make test-unit-acq``, ``make test-unit-sts_corr``). Every NCO command now carries its increment as drift, so the aligner moves after confirmation. The top-level test at ±40 ppm has not landed
    * - 6
      - The timestamp dropped the aligner's sub-sample residual, up to 0.4 ns at 10 ppm.
      - high
-     - The timestamp adds the RMARKER fraction minus the mean fraction over the STS pulses.
-     - not landed yet (the aligner does not move before the carrier loop is built)
+     - The timestamp adds the RMARKER fraction minus the mean fraction over the STS pulses. The first specification of this term had its sign reversed, and the first-path chapter now derives it from the aligner's definition of the fraction.
+     - not landed yet (no top-level offset case, and ``cuwb_fp`` still applies the reversed sign)
    * - 7
      - The preamble pass overran its block, needed a third SRAM access per cycle and could still run when the STS CIR arrived.
      - high
@@ -64,13 +65,13 @@ covers it, or says that it has not landed yet.
    * - 10
      - Two paths 0.5 dB and 120 degrees apart make a single peak lag hop between blocks, read as 41 kHz of offset.
      - medium
-     - Inner product over the candidate's 8 strongest lags, and over the running CIR's 8 strongest taps for the loop.
-     - not landed yet (estimate not built)
+     - Inner product over the candidate's 8 strongest lags for the estimate. The loop takes the inner product with running sums at the 8 strongest lags of its first qualified block, which equal the preamble CIR at those taps.
+     - not landed yet (no top-level case with two close paths at an offset)
    * - 11
      - SFD blocks steer the carrier loop and enter the preamble CIR, so the loop steps the NCO inside the SFD.
      - medium
      - Only qualified blocks steer the loop or enter the CIR, and the loop freezes at the SFD match.
-     - Negative and zero symbols against qualification in ``make test-unit-acq``, and the 64-symbol SFD in ``mp_l127_d2_seg2_sfd64`` (``make test-top``). The loop part has not landed
+     - Negative and zero symbols against qualification in ``make test-unit-acq``, and the 64-symbol SFD in ``mp_l127_d2_seg2_sfd64`` (``make test-top``). The loop reads the qualified flag of each pass, and an assertion in ``cuwb_acq_nco`` checks that no command follows the match in every case of ``make test-top``
    * - 12
      - An insert during a segment's first pulse skips the first-pulse write of two taps, so the previous packet's sums stay there and give two false taps ahead of the path.
      - high
@@ -79,8 +80,8 @@ covers it, or says that it has not landed yet.
    * - 13
      - A strong preamble detected 10 ppm off the centre bin confirms there, and the phase step of 0.65 cycle per block aliases to -0.35, so the NCO ends one turn per block wrong and no block qualifies.
      - high
-     - Hold the bin one more block after confirmation and take the phase step between adjacent despread symbols to choose the alias.
-     - not landed yet (estimate not built)
+     - Hold the bin one more block after confirmation and take the phase step between adjacent despread symbols to choose the turn, limited to one turn either way of the block estimate.
+     - not landed yet (no top-level case off the centre of a bin)
    * - 14
      - At 15 dB final SNR a despread symbol is only 3 dB above noise, so the rule that all eight symbols of a block pass rejects 82% of good blocks.
      - high
@@ -91,3 +92,43 @@ covers it, or says that it has not landed yet.
      - high
      - After reset START is refused and ``o_sts_tready`` stays low until FLUSH, written after firmware resets the key unit.
      - Reset in every phase with the old words still offered, START refused until FLUSH (``los_l31_d4_reset_phases``, ``make test-top``)
+   * - 16
+     - At the lowest SNR a dwell of two blocks confirms in 40% of packets at 0.4 turn from the bin centre and 13% at half a bin, and a missed dwell returns only after a full sweep.
+     - high
+     - None in this revision. Narrower bins need a wider ``BIN_COUNT``. The interface specification states the confirmation probability across the bin and that the preamble limit holds only when the offset bin confirms at its first visit.
+     - Monte Carlo of the detection rule (63% averaged over the bin). Open, listed in the known issues
+   * - 17
+     - A strong preamble 1.55 turns from bin 0 confirms there, and the turn clamp of ±1 leaves the NCO one turn per block off, so nothing qualifies and every retry fails the same way.
+     - high
+     - The turn is clamped to ±3 and the estimate widened to 19 bits.
+     - Offset cases of ``make test-top`` compared with the model; no case places a strong preamble two turns from its bin yet
+   * - 18
+     - The one-symbol phase step picks the wrong turn in 4 to 9% of packets at the lowest SNR.
+     - high
+     - The step over two symbols of adjacent sums picks the turn, and the one-symbol step only unwraps it. The estimate is taken between the confirming block and the next, because a candidate block that holds the preamble only in part biases it.
+     - Offset cases of ``make test-top`` compared with the model. The wrong-turn rate has not been measured on the design
+   * - 19
+     - The running sum as loop reference trails the block phase, so 12 updates leave more than 990 Hz in 40% of packets.
+     - high
+     - The reference stays at the first qualified block for twelve updates and accumulates afterwards, and the preamble limit counts sixteen updates.
+     - Block-level loop simulation: below 990 Hz in 98.5% of packets at 8 kHz RMS start error, 95% at 11 kHz
+   * - 20
+     - The preamble limit budgets one false detection in the sweep, while 0.3 false detections per block give 2.6 extra blocks on average over six wrong bins.
+     - medium
+     - The limit budgets the 95th percentile, four extra blocks, and is 312 symbols at 40 ppm.
+     - Stated in the interface specification; no test
+   * - 21
+     - An RMARKER within 68 chips before a block boundary with a short STS offset lets a loop command change the NCO inside segment 0.
+     - low
+     - None. The case is stated as a limit. Deferring the command cannot help, because the same distance recurs in every block.
+     - Not covered
+   * - 22
+     - At 40 ppm the slip saturates about 3,000 symbols after confirmation.
+     - low
+     - Stated as a limit on the preamble length after confirmation.
+     - Not covered
+   * - 23
+     - Open outcomes: a timeout next to a command cycle, the counts at the estimate restart, the alias-check budget and the divide for the reciprocal.
+     - low
+     - A timeout in the cycle before a command cycle turns that command into the restart, and the restart clears both counts. The budget is restated. The reciprocal is a 25-step restoring division and the product a serial multiply.
+     - Timeout cases of ``make test-top`` compared with the model
