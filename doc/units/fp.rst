@@ -410,8 +410,8 @@ before the STS, and spread over the 255 pair positions of the span this is
 4e-6 per position, reached at ``x = 15.4``. The quantile estimate has an
 expectation of ``0.717 m``, so the default threshold is ``22.0 * 0.717 m =
 15.8 m`` (2.3e-6 per position). With the spread of the estimate and the
-search limit at the peak, 400,000 simulated noise-only CIRs gave 5.6e-4 per
-packet. The pair of a first path at 15 dB SNR holds 1.3 to 1.5 times its
+search limit at the peak, the rate is about 5.5e-4 per packet (first-path
+defaults in the accuracy runs document). The pair of a first path at 15 dB SNR holds 1.3 to 1.5 times its
 peak power of ``31.6 m``, 4.2 dB or more above the default threshold. A run of
 two pairs adds nothing against noise, because one large noise tap sets both
 pairs, so ``RUN_LEN`` is 1. The peak fraction of -18.1 dB lies 6 dB below a
