@@ -22,6 +22,7 @@ endinterface
 
 package tb_fp_pkg;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
@@ -55,50 +56,6 @@ package tb_fp_pkg;
   localparam int STS_DONE = 58;
 
   localparam longint unsigned POW_MAX = (64'd1 << POW_W) - 1;
-
-  class rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
-      if (state == 0) state = 1;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(next() % unsigned'(hi - lo + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return (next() % 100) < unsigned'(percent);
-    endfunction
-
-    function real uniform();
-      return (real'(next()) + 1.0) / 4294967297.0;
-    endfunction
-  endclass
-
-  class scoreboard;
-    int passed;
-    int failed;
-    string test;
-    longint cycle;
-
-    function void check(bit ok, string what);
-      if (ok) begin
-        passed++;
-      end else begin
-        failed++;
-        if (failed <= 40) $display("MISMATCH %s cycle %0d: %s", test, cycle, what);
-      end
-    endfunction
-  endclass
 
   // configuration of one packet, kept as register fields
   class fp_config;
@@ -554,6 +511,7 @@ endpackage
 
 module tb_fp;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
   import tb_fp_pkg::*;
 
   logic clk = 1'b0;
@@ -580,11 +538,10 @@ module tb_fp;
   fp_env env;
   rng random;
 
-  initial begin
-    repeat (2_000_000) @(posedge clk);
-    sb.check(1'b0, "watchdog: suite did not finish in 2,000,000 cycles");
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
-    $fatal(1, "fp unit test hung");
+  watchdog dog;
+
+  always @(posedge clk) begin
+    if (dog != null) dog.tick();
   end
 
   function automatic void order_ascending(int count, ref int order[$]);
@@ -887,6 +844,7 @@ module tb_fp;
     int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     sb = new();
+    dog = new(sb, "fp unit test", 2_000_000);
     env = new(bus, sb);
     random = new(seed);
     bus.cfg = '0;
@@ -938,7 +896,7 @@ module tb_fp;
       packet($sformatf("random_%0d", k), seed + 100 + k, cfg, k % 4 == 3 ? 3 : 0);
     end
 
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    sb.summary();
     if (sb.failed != 0 || sb.passed == 0) $fatal(1, "fp unit test failed");
     $finish;
   end
