@@ -22,6 +22,7 @@ endinterface
 
 package tb_fp_pkg;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
@@ -56,50 +57,6 @@ package tb_fp_pkg;
 
   localparam longint unsigned POW_MAX = (64'd1 << POW_W) - 1;
 
-  class rng;
-    local int unsigned state;
-
-    function new(int unsigned seed);
-      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
-      if (state == 0) state = 1;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(next() % unsigned'(hi - lo + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return (next() % 100) < unsigned'(percent);
-    endfunction
-
-    function real uniform();
-      return (real'(next()) + 1.0) / 4294967297.0;
-    endfunction
-  endclass
-
-  class scoreboard;
-    int passed;
-    int failed;
-    string test;
-    longint cycle;
-
-    function void check(bit ok, string what);
-      if (ok) begin
-        passed++;
-      end else begin
-        failed++;
-        if (failed <= 40) $display("MISMATCH %s cycle %0d: %s", test, cycle, what);
-      end
-    endfunction
-  endclass
-
   // configuration of one packet, kept as register fields
   class fp_config;
     int code_len = 127;
@@ -108,10 +65,10 @@ package tb_fp_pkg;
     int seg_len = 16;
     int win_pre = 32;
     int sts_offset = 0;
-    int noise_factor = 'h60;
+    int noise_factor = 'hB0;
     int peak_frac = 'h04;
     int quantile = 32;
-    int run_len = 2;
+    int run_len = 1;
     int cons_taps = 8;
     int cons_pow = 'h40;
     int rel_frac = 'h80;
@@ -133,10 +90,10 @@ package tb_fp_pkg;
       seg_len = random.chance(50) ? 16 : random.range(16, 256);
       win_pre = random.chance(50) ? 32 : random.range(0, 255);
       sts_offset = random.range(0, 1 << 19);
-      noise_factor = random.chance(50) ? 'h60 : random.range(8, 255);
+      noise_factor = random.chance(50) ? 'hB0 : random.range(8, 255);
       peak_frac = random.chance(50) ? 'h04 : random.range(0, 255);
       quantile = random.chance(50) ? 32 : random.range(0, 63);
-      run_len = random.chance(50) ? 2 : random.range(1, 7);
+      run_len = random.chance(50) ? 1 : random.range(1, 7);
       cons_taps = random.chance(50) ? 8 : random.range(0, 255);
       cons_pow = random.chance(50) ? 'h40 : random.range(0, 255);
     endfunction
@@ -383,7 +340,7 @@ package tb_fp_pkg;
       r.ts_rel = cuwb_model_fp_result(FP_TS_REL);
 
       // the timestamp formula again, as a check on the model
-      ft = longint'((longint'(frac_sum) + 128 * units) / (256 * units)) - longint'((frac_rmarker + 2) / 4);
+      ft = longint'((frac_rmarker + 2) / 4) - longint'((longint'(frac_sum) + 128 * units) / (256 * units));
       sample = longint'(win_base) - 2 * longint'(cfg.sts_offset) + r.fp_tap + slip_latched;
       formula = r.no_fp ? 0 : 64 * sample + r.fp_frac + ft;
       formula = longint'(signed'(formula[TS_W-1:0]));
@@ -554,6 +511,7 @@ endpackage
 
 module tb_fp;
   import cuwb_pkg::*;
+  import cuwb_unit_pkg::*;
   import tb_fp_pkg::*;
 
   logic clk = 1'b0;
@@ -580,11 +538,10 @@ module tb_fp;
   fp_env env;
   rng random;
 
-  initial begin
-    repeat (2_000_000) @(posedge clk);
-    sb.check(1'b0, "watchdog: suite did not finish in 2,000,000 cycles");
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
-    $fatal(1, "fp unit test hung");
+  watchdog dog;
+
+  always @(posedge clk) begin
+    if (dog != null) dog.tick();
   end
 
   function automatic void order_ascending(int count, ref int order[$]);
@@ -887,6 +844,7 @@ module tb_fp;
     int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     sb = new();
+    dog = new(sb, "fp unit test", 2_000_000);
     env = new(bus, sb);
     random = new(seed);
     bus.cfg = '0;
@@ -938,7 +896,7 @@ module tb_fp;
       packet($sformatf("random_%0d", k), seed + 100 + k, cfg, k % 4 == 3 ? 3 : 0);
     end
 
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    sb.summary();
     if (sb.failed != 0 || sb.passed == 0) $fatal(1, "fp unit test failed");
     $finish;
   end
