@@ -23,18 +23,18 @@ void StsCorr::close_window(int64_t t, const SlotPulse& pulse) {
   std::vector<Cplx>& bank = banks[pulse.seg % 2];
   int sign = pulse.pol ? 1 : -1;
   for (int k = 0; k < NTAP; ++k) {
-    // each pair of taps is added in the cycle of its chip, so a skipped chip also drops
-    // the previous s1 that an odd window would have paired with it
-    int64_t chip = int64_t(pulse.start) + k / 2;
-    if (!record_->has(chip)) continue;
-    Cplx x = record_->sample(2 * chip + (k % 2) - parity_);
+    int64_t index = 2 * int64_t(pulse.start) + k - parity_;
+    if (!record_->has(index >> 1)) continue;
+    Cplx x = record_->sample(index);
     bank[k].re += sign * x.re;
     bank[k].im += sign * x.im;
     check_signed(bank[k].re, ACC_W, "sts accumulator");
     check_signed(bank[k].im, ACC_W, "sts accumulator");
   }
   if (pulse.last) {
-    BankReady& ready = ready_[t + 3];
+    // the s1 ahead of a skipped last chip reaches the even taps one cycle late
+    bool late = parity_ && !record_->has(int64_t(pulse.start) + 127);
+    BankReady& ready = ready_[t + (late ? 4 : 3)];
     ready.ready = true;
     ready.bank = pulse.seg % 2;
     ready.seg = pulse.seg;
