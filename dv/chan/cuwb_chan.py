@@ -33,6 +33,7 @@ REG_FE_CFG = 0x060
 REG_FP_CFG = 0x064
 REG_FP_CONS = 0x068
 REG_RX_TIMEOUT = 0x06C
+REG_NBI_CFG = 0x070
 REG_PRE_CODE0 = 0x080
 REG_SFD_PAT0 = 0x0A0
 
@@ -86,6 +87,7 @@ OPTIONAL_REGS = {
     REG_FE_CFG: [("dc_shift", 0, 10), ("blank_hold", 8, 4), ("drift_ratio", 16, 0x2000)],
     REG_FP_CFG: [("noise_factor", 0, 0xB0), ("peak_frac", 8, 0x04), ("quantile", 16, 32), ("run_len", 24, 1)],
     REG_FP_CONS: [("cons_taps", 0, 8), ("cons_pow", 8, 0x40), ("rel_frac", 16, 0x80)],
+    REG_NBI_CFG: [("nbi_en", 0, 1), ("nbi_thr", 8, 96), ("nbi_mu", 16, 1)],
 }
 
 

@@ -146,6 +146,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
       captured.gain = fe.evt().gain;
       captured.slip = fe.slip(t);
       captured.blank = fe.evt().blanked;
+      captured.nbi = fe.nbi_status();
       result = captured;
       events |= EV_DONE;
       done_cycle = t;
@@ -199,7 +200,7 @@ uint32_t Model::reg(int addr) const {
     default:
       break;
   }
-  if (addr >= REG_RES_FLAGS && addr <= REG_RES_BLANK0 + 12) {
+  if (addr >= REG_RES_FLAGS && addr <= REG_RES_NBI) {
     if (!valid) return 0;
     int64_t ts = zext(uint64_t(t0 + r.ts_rel), TS_W);
     switch (addr) {
@@ -224,7 +225,8 @@ uint32_t Model::reg(int addr) const {
         break;
     }
     if (addr >= REG_RES_PHASE0 && addr < REG_RES_PHASE0 + 16) return uint32_t(r.phase[(addr - REG_RES_PHASE0) / 4]) & 0xFFFF;
-    if (addr >= REG_RES_BLANK0) return r.blank[(addr - REG_RES_BLANK0) / 4] & 0x3FFFF;
+    if (addr == REG_RES_NBI) return r.nbi;
+    if (addr >= REG_RES_BLANK0 && addr < REG_RES_BLANK0 + 16) return r.blank[(addr - REG_RES_BLANK0) / 4] & 0x3FFFF;
     return 0;
   }
   auto found = stim.regs.regs.find(addr);

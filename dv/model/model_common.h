@@ -71,6 +71,7 @@ enum Reg : int {
   REG_FP_CFG = 0x064,
   REG_FP_CONS = 0x068,
   REG_RX_TIMEOUT = 0x06C,
+  REG_NBI_CFG = 0x070,
   REG_PRE_CODE0 = 0x080,
   REG_SFD_PAT0 = 0x0A0,
   REG_RES_FLAGS = 0x100,
@@ -83,6 +84,7 @@ enum Reg : int {
   REG_RES_GAIN = 0x11C,
   REG_RES_PHASE0 = 0x120,
   REG_RES_BLANK0 = 0x130,
+  REG_RES_NBI = 0x140,
   REG_CIR_SEL = 0x200,
 };
 
@@ -162,6 +164,9 @@ struct Config {
   int cons_taps = 8;
   int cons_pow = 0x40;
   uint32_t rx_timeout = 0;
+  bool nbi_en = true;
+  int nbi_thr = 96;
+  int nbi_mu = 1;
 
   int sym_smp() const { return 2 * code_len * spread; }
   int blk_chips() const { return 8 * code_len * spread; }

@@ -39,10 +39,8 @@ Cplx derotate(int64_t yr, int64_t yi, int64_t phi) {
 
 constexpr int NBI_PAIRS = 2048;
 constexpr int NBI_LAG = 32;
-constexpr int NBI_THR = 96;
 constexpr int NBI_WAIT = 64;
 constexpr int NBI_BLOCK = 64;
-constexpr int NBI_MU = 1;
 constexpr int NBI_HOLD = 16;
 constexpr int NBI_FLL = 4;
 constexpr int NBI_ANGLE[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -77,7 +75,10 @@ int Notch::angle(int64_t x, int64_t y) {
   return int(wrap16(z));
 }
 
-void Notch::arm() {
+void Notch::arm(const Config& config) {
+  detect_on_ = config.nbi_en;
+  threshold_ = config.nbi_thr;
+  step_shift_ = config.nbi_mu;
   enabled = false;
   enable_pair = -1;
   freq_detected = 0;
@@ -120,11 +121,11 @@ void Notch::detect(bool blank, const Cplx& y0, const Cplx& y1, int64_t m) {
   int64_t pn = power_ >> shift;
   Cplx r1{lag1_.re >> shift, lag1_.im >> shift};
   Cplx rd{lag32_.re >> shift, lag32_.im >> shift};
-  int64_t threshold = (pn * NBI_THR) >> 8;
+  int64_t threshold = (pn * threshold_) >> 8;
   window.power = pn;
   window.lag1 = r1;
   window.lag32 = rd;
-  window.detect = rd.re * rd.re + rd.im * rd.im > threshold * threshold;
+  window.detect = detect_on_ && rd.re * rd.re + rd.im * rd.im > threshold * threshold;
   int64_t a1 = angle(r1.re, r1.im);
   int64_t ad = angle(rd.re, rd.im);
   int64_t f = zext(uint64_t(NBI_LAG * a1 + wrap16(ad - NBI_LAG * a1)), 21);
@@ -144,8 +145,8 @@ void Notch::detect(bool blank, const Cplx& y0, const Cplx& y1, int64_t m) {
 void Notch::start_block(int64_t block) {
   if (block >= 2) {
     const Cplx& g = gradient_[block - 2];
-    weight_.re = sat(weight_.re + (g.re >> NBI_MU), 24);
-    weight_.im = sat(weight_.im + (g.im >> NBI_MU), 24);
+    weight_.re = sat(weight_.re + (g.re >> step_shift_), 24);
+    weight_.im = sat(weight_.im + (g.im >> step_shift_), 24);
     gradient_.erase(block - 2);
   }
   gradient_[block] = Cplx();
@@ -196,6 +197,13 @@ void Notch::pair(int64_t m, bool blank, Cplx& y0, Cplx& y1) {
   check_signed(gradient.im, 22, "notch gradient");
 }
 
+uint32_t Notch::status(int64_t taken) const {
+  if (!detect_on_) return 0;
+  if (enable_pair < 0 || taken <= enable_pair) return 1u << 24;
+  uint32_t state = taken > enable_pair + NBI_BLOCK * NBI_HOLD ? 3 : 2;
+  return (state << 24) | uint32_t(zext(uint64_t(freq_detected), NCO_W));
+}
+
 void ChipRecord::put(uint32_t chip, const Cplx& a, const Cplx& b) {
   if (chip >= present.size()) {
     size_t size = std::max<size_t>(chip + 1, present.size() * 2);
@@ -219,7 +227,7 @@ void FrontEnd::arm(const Config& config, const std::vector<AdcChip>* adc) {
   cfg_ = config;
   adc_ = adc;
   x.clear();
-  notch.arm();
+  notch.arm(config);
   blank_.clear();
   out_.clear();
   out_slip_.clear();

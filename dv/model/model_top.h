@@ -26,6 +26,7 @@ struct PacketResult {
   int slip = 0;
   std::array<int, SEG_MAX> phase{};
   std::array<uint32_t, SEG_MAX> blank{};
+  uint32_t nbi = 0;
 };
 
 class Model {

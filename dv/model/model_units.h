@@ -57,7 +57,8 @@ struct NotchWindow {
 // narrowband interferer detector and canceller
 class Notch {
  public:
-  void arm();
+  void arm(const Config& config);
+  uint32_t status(int64_t taken) const;
   void pair(int64_t m, bool blank, Cplx& y0, Cplx& y1);
   static int angle(int64_t x, int64_t y);
 
@@ -82,6 +83,9 @@ class Notch {
   int64_t freq_ = 0;
   int64_t phase_ = 0;
   int theta_prev_ = 0;
+  bool detect_on_ = true;
+  int threshold_ = 96;
+  int step_shift_ = 1;
 };
 
 class FrontEnd {
@@ -96,6 +100,7 @@ class FrontEnd {
   bool gain_changed(int64_t t) const;
   int slip(int64_t t) const;
   int64_t end_cycle() const { return end_; }
+  uint32_t nbi_status() const { return notch.status(taken_); }
 
   // trace
   std::vector<Cplx> x;
