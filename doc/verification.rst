@@ -68,7 +68,7 @@ Top-level cases
    * - Acquisition errors
      - SFD timeout after a false preamble detection followed by a good packet in the same receive window, receive timeout
    * - Hostile input
-     - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, one 64-sample saturating burst in every segment of a four-segment packet
+     - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet
    * - Registers
      - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, configuration written during a packet, CIR window while busy
 
