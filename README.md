@@ -156,14 +156,15 @@ failing.
 - The interferer notch has fixed parameters and no register fields, its
   detection is not visible to firmware, and no top-level case has an
   interferer or saturation bursts.
-- `make test-unit-sts_corr` fails until the reference model follows the
-  corrected odd-window insert rule of `doc/units/sts_corr.rst` (the `s1` of
-  the chip before a skipped chip is counted, and the hand-off comes one cycle
-  later when chip `b + 127` is skipped). The directed case `insert_odd` and
-  every case with an odd window and inserts differ from the model there.
-  Until then the mutation rows m15 to m18 are killed by those mismatches and
-  show nothing. The `eqy` proof of m17 passes on the new hand-off stage when
-  run by hand as `scripts/mutants.py` runs it (827 s).
+- Use case 3 has been sampled at 0 ppm only, not run to its counts
+  (`make accuracy ACC_KINDS=cw,sat`, `doc/accuracy.rst`). With the
+  interferer 286 of 294 RTL packets (on the first-path rules before the
+  tap-pair search) and 994 of 1,000 model packets landed within 0.3 ns, with
+  saturation bursts 283 of 294 and 990 of 1,000. The offset part waits for
+  the carrier loop.
+- The notch suppression of the use case 3 run is measured on the model's
+  front-end output, and every packet reached the floor of that measurement
+  (about 53 dB), so only a lower bound is known.
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). Synthesis
