@@ -175,6 +175,15 @@ failing.
 - Test case `regs_check`: the register dump of `los_l31_d4_registers` lacks
   `NBI_CFG` and `RES_NBI` for the same reason, and `RES_NBI` is not yet
   compared with the model.
+- Use case 3 has been sampled at 0 ppm only, not run to its counts
+  (`make accuracy ACC_KINDS=cw,sat`, `doc/accuracy.rst`). With the
+  interferer 286 of 294 RTL packets (on the first-path rules before the
+  tap-pair search) and 994 of 1,000 model packets landed within 0.3 ns, with
+  saturation bursts 283 of 294 and 990 of 1,000. The offset part waits for
+  the carrier loop.
+- The notch suppression of the use case 3 run is measured on the model's
+  front-end output, and every packet reached the floor of that measurement
+  (about 53 dB), so only a lower bound is known.
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). Synthesis
