@@ -70,6 +70,20 @@ Top-level cases
    * - Registers
      - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, configuration written during a packet, CIR window while busy
 
+The offset cases (``*_ppm_*``) give the channel a common carrier and
+sample-clock offset and run the frequency sweep, the estimate, the alias
+check and the carrier loop. The offset lies in each of the seven bins of a
+sweep in turn, with the preamble starting inside the first block of its bin.
+Two cases run four segments of 131,072 chips at +40 and -40 ppm, so that the
+aligner inserts or drops about 44 samples ahead of every stream consumer.
+Further cases cover the minimum preamble at 40 ppm, a 64-symbol preamble that
+ends before the sweep reaches its bin (a receive timeout, then the full
+packet), the aligner fraction in the timestamp at +20 and -20 ppm, two
+near-equal paths 7 taps apart, the 64-symbol SFD on and off a block boundary,
+a 4-symbol SFD and an SFD timeout that restarts the sweep. Where the preamble
+meets the limit of the interface specification, the scoreboard also checks
+``RES_FREQ`` against the channel's offset within the tolerance given there.
+
 Statistical runs
 ----------------
 

@@ -38,8 +38,8 @@ REG_SFD_PAT0 = 0x0A0
 
 # RES_FREQ accuracy and the preamble it needs, with and without the sweep
 FREQ_TOL = 16
-FREQ_PSR_SWEEP = 256
-FREQ_PSR_CENTRED = 160
+FREQ_PSR_SWEEP = 312
+FREQ_PSR_CENTRED = 184
 
 # DONE and every event that ends a packet without a result
 IRQ_PACKET_END = 0x1EB

@@ -99,7 +99,6 @@ void Acq::arm(const Config& config) {
   next_boundary_ = 1;
   next_decision_ = 1;
   closed_.clear();
-  last_block_ = BlockResult();
   nco_out_.clear();
   freq_out_.clear();
   clear_search();
@@ -112,6 +111,9 @@ void Acq::clear_search() {
   alias_open_ = false;
   alias_count_ = 0;
   alias_sum_ = Cplx();
+  alias_sum2_ = Cplx();
+  alias_pairs_.clear();
+  est_wait_next_ = false;
   loop_active_ = false;
   loop_ref_set_ = false;
   loop_n_ = 0;
@@ -154,9 +156,13 @@ void Acq::boundary(int64_t t, int64_t m) {
 
   if (est_pending_ && m == est_boundary_) {
     est_pending_ = false;
-    est_.ts = alias_count_ >= 2 ? angle(alias_sum_) : 0;
-    est_.k = alias_count_ >= 2 ? int(clamp((8 * int64_t(est_.ts) - est_.te + 32768) >> 16, -1, 1)) : 0;
+    est_wait_next_ = false;
+    est_.c1 = 8 * angle(alias_sum_);
+    est_.c2 = alias_count_ >= 4 ? 4 * angle(alias_sum2_) : 0;
+    est_.c = alias_count_ >= 4 ? est_.c2 + 262144 * ((int64_t(est_.c1) - est_.c2 + 131072) >> 18) : est_.c1;
+    est_.k = alias_count_ >= 2 ? int(clamp((est_.c - est_.te + 32768) >> 16, -3, 3)) : 0;
     est_.tf = est_.te + est_.k * 65536;
+    check_signed(est_.tf, 19, "frequency estimate");
     est_.symbols = alias_count_;
     estimates.push_back(est_);
     inc_loop_ = wrap(inc_confirm_ + conv(est_.tf, 0), NCO_W);
@@ -195,6 +201,18 @@ void Acq::alias_symbol(const Cplx& val) {
     alias_sum_.im += y.im * alias_prev_.re - y.re * alias_prev_.im;
     check_signed(alias_sum_.re, 30, "alias sum");
     check_signed(alias_sum_.im, 30, "alias sum");
+
+    // sums of adjacent symbols, stepped over two
+    Cplx z{(alias_prev_.re + y.re) >> 1, (alias_prev_.im + y.im) >> 1};
+    alias_pairs_.push_back(z);
+    size_t n = alias_pairs_.size() - 1;
+    if (n >= 2) {
+      const Cplx& back = alias_pairs_[n - 2];
+      alias_sum2_.re += z.re * back.re + z.im * back.im;
+      alias_sum2_.im += z.im * back.re - z.re * back.im;
+      check_signed(alias_sum2_.re, 30, "alias sum");
+      check_signed(alias_sum2_.im, 30, "alias sum");
+    }
   }
   alias_prev_ = y;
   ++alias_count_;
@@ -214,7 +232,7 @@ void Acq::loop_block(const BlockResult& result) {
   int e = angle(dot(w, loop_sum_));
   int g = loop_n_ < 4 ? 3 : (loop_n_ < 12 ? 4 : 5);
   inc_loop_ = wrap(inc_loop_ + conv(e, g), NCO_W);
-  if (loop_n_ < 63) {
+  if (loop_n_ >= 12 && loop_n_ < 75) {
     for (size_t i = 0; i < w.size(); ++i) {
       loop_sum_[i].re += w[i].re;
       loop_sum_[i].im += w[i].im;
@@ -459,6 +477,17 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
     if (!confirmed && timeout_cycle_ < t) evaluate(result);
     if (confirmed && result.outcome != OUT_CONFIRM) qualify(result);
     if (result.qualified && loop_active_) loop_block(result);
+
+    // estimate from the confirming block and the next
+    if (est_wait_next_ && result.block == confirm_block_.block + 1) {
+      est_wait_next_ = false;
+      std::vector<Cplx> u, v;
+      for (int lag : confirm_block_.key_lag) {
+        u.push_back(confirm_block_.cir[lag]);
+        v.push_back(result.cir[lag]);
+      }
+      est_.te = angle(dot(v, u));
+    }
     if (match_cycle_ == t) result.qualified = false;
 
     int64_t first_lag = t + cfg_.code_len + 8;
@@ -483,18 +512,11 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
       inc_confirm_ = inc_bin_;
       freq_out_[outcome_cycle] = inc_confirm_;
 
-      // estimate from the candidate block and this one
-      std::vector<Cplx> u, v;
-      for (int lag : last_block_.key_lag) {
-        u.push_back(last_block_.cir[lag]);
-        v.push_back(result.cir[lag]);
-      }
+      clear_search();
       est_ = FreqEstimate();
       est_.block = result.block;
-      est_.te = angle(dot(v, u));
-      if (last_block_.block != result.block - 1 || last_block_.key_lag.empty())
-        range_warnings().push_back("confirmation without the candidate block before it");
-      clear_search();
+      confirm_block_ = result;
+      est_wait_next_ = true;
       est_pending_ = true;
       est_boundary_ = result.block + 3;
       alias_open_ = true;
@@ -502,7 +524,6 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
     } else if (result.outcome == OUT_FALSE || result.outcome == OUT_FALSE_CANDIDATE) {
       events_[outcome_cycle].false_det = true;
     }
-    last_block_ = result;
     blocks.push_back(result);
   }
 }

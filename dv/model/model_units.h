@@ -191,7 +191,9 @@ struct NcoCommand {
 struct FreqEstimate {
   int64_t block = 0;
   int te = 0;
-  int ts = 0;
+  int c1 = 0;
+  int c2 = 0;
+  int64_t c = 0;
   int k = 0;
   int tf = 0;
   int symbols = 0;
@@ -277,7 +279,6 @@ class Acq {
   int64_t next_boundary_ = 1;
   int64_t next_decision_ = 1;
   std::map<int64_t, bool> closed_;
-  BlockResult last_block_;
   bool est_pending_ = false;
   int64_t est_boundary_ = 0;
   FreqEstimate est_;
@@ -287,6 +288,10 @@ class Acq {
   int alias_count_ = 0;
   Cplx alias_prev_;
   Cplx alias_sum_;
+  std::vector<Cplx> alias_pairs_;
+  Cplx alias_sum2_;
+  bool est_wait_next_ = false;
+  BlockResult confirm_block_;
   bool loop_active_ = false;
   bool loop_ref_set_ = false;
   std::vector<int> loop_lag_;
