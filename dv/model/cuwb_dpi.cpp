@@ -18,6 +18,7 @@ struct UnitState {
   int64_t acq_cycle = 0;
   NcoCtrl acq_nco;
   AcqEvt acq_evt;
+  BlkBeat acq_blk;
   StsCorr corr;
   ChipRecord corr_record;
   BankReady ready;
@@ -173,6 +174,7 @@ void cuwb_model_acq_start(void) {
   unit().acq_cycle = 0;
   unit().acq_nco = NcoCtrl();
   unit().acq_evt = AcqEvt();
+  unit().acq_blk = BlkBeat();
 }
 
 void cuwb_model_acq_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int sym_valid, int sym_start,
@@ -190,12 +192,14 @@ void cuwb_model_acq_cycle(int valid, int chip, int re0, int im0, int re1, int im
   sym.val = {sym_re, sym_im};
   state.acq_nco = state.acq.nco(t);
   state.acq_evt = state.acq.evt(t);
+  state.acq_blk = state.acq.blk(t);
   state.acq.cycle(t, smp, sym, match != 0, timeout != 0, abort != 0);
 }
 
 long long cuwb_model_acq_out(int field) {
   const NcoCtrl& nco = unit().acq_nco;
   const AcqEvt& evt = unit().acq_evt;
+  const BlkBeat& blk = unit().acq_blk;
   switch (field) {
     case CUWB_ACQ_OUT_NCO_VALID:
       return nco.valid;
@@ -213,6 +217,24 @@ long long cuwb_model_acq_out(int field) {
       return evt.false_det;
     case CUWB_ACQ_OUT_BLK_START:
       return evt.blk_start;
+    case CUWB_ACQ_OUT_BLK_VALID:
+      return blk.valid;
+    case CUWB_ACQ_OUT_BLK_FIRST:
+      return blk.first;
+    case CUWB_ACQ_OUT_BLK_LAST:
+      return blk.last;
+    case CUWB_ACQ_OUT_BLK_QUALIFIED:
+      return blk.qualified;
+    case CUWB_ACQ_OUT_BLK_LAG:
+      return blk.lag;
+    case CUWB_ACQ_OUT_BLK_RE:
+      return blk.val.re;
+    case CUWB_ACQ_OUT_BLK_IM:
+      return blk.val.im;
+    case CUWB_ACQ_OUT_LAG:
+      return evt.lag;
+    case CUWB_ACQ_OUT_GRID:
+      return evt.grid;
     default:
       return 0;
   }

@@ -146,6 +146,15 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_ACQ_OUT_CONFIRM 5
 #define CUWB_ACQ_OUT_FALSE_DET 6
 #define CUWB_ACQ_OUT_BLK_START 7
+#define CUWB_ACQ_OUT_BLK_VALID 8
+#define CUWB_ACQ_OUT_BLK_FIRST 9
+#define CUWB_ACQ_OUT_BLK_LAST 10
+#define CUWB_ACQ_OUT_BLK_QUALIFIED 11
+#define CUWB_ACQ_OUT_BLK_LAG 12
+#define CUWB_ACQ_OUT_BLK_RE 13
+#define CUWB_ACQ_OUT_BLK_IM 14
+#define CUWB_ACQ_OUT_LAG 15
+#define CUWB_ACQ_OUT_GRID 16
 
 // fp result fields
 #define CUWB_FP_NO_FP 0
