@@ -15,6 +15,7 @@ struct UnitState {
   RegFile regs;
   Acq acq;
   BlockResult block;
+  Acq acq_stepped;
   int64_t acq_cycle = 0;
   NcoCtrl acq_nco;
   AcqEvt acq_evt;
@@ -171,6 +172,7 @@ void cuwb_model_cfg_write(int addr, unsigned data) { unit().regs.write(addr, dat
 void cuwb_model_acq_start(void) {
   unit().acq.arm(unit().regs.config());
   unit().block = BlockResult();
+  unit().acq_stepped.arm(unit().regs.config());
   unit().acq_cycle = 0;
   unit().acq_nco = NcoCtrl();
   unit().acq_evt = AcqEvt();
@@ -190,10 +192,10 @@ void cuwb_model_acq_cycle(int valid, int chip, int re0, int im0, int re1, int im
   sym.valid = sym_valid != 0;
   sym.start = uint32_t(sym_start);
   sym.val = {sym_re, sym_im};
-  state.acq_nco = state.acq.nco(t);
-  state.acq_evt = state.acq.evt(t);
-  state.acq_blk = state.acq.blk(t);
-  state.acq.cycle(t, smp, sym, match != 0, timeout != 0, abort != 0);
+  state.acq_nco = state.acq_stepped.nco(t);
+  state.acq_evt = state.acq_stepped.evt(t);
+  state.acq_blk = state.acq_stepped.blk(t);
+  state.acq_stepped.cycle(t, smp, sym, match != 0, timeout != 0, abort != 0);
 }
 
 long long cuwb_model_acq_out(int field) {

@@ -57,7 +57,7 @@ int cuwb_model_acq_lag(int lag, int field);
 // Result of the last block, field as CUWB_ACQ_* below.
 long long cuwb_model_acq_result(int field);
 // One cycle of the whole unit after cuwb_model_acq_start, the first call being cycle A+1, with the inputs of
-// that cycle. Sample, symbol and block calls above must not be mixed with it in one packet.
+// that cycle. It steps a unit of its own, apart from the sample, symbol and block calls above.
 void cuwb_model_acq_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int sym_valid, int sym_start,
                           int sym_re, int sym_im, int match, int timeout, int abort);
 // o_nco and o_evt in the cycle last stepped, field as CUWB_ACQ_OUT_* below.
