@@ -178,5 +178,11 @@ failing.
   but a whole-unit `eqy` proof did not finish in the time given to it. The
   proof of m02 holds only while the acquisition sends no NCO control, and must
   be revisited when the carrier loop lands.
+- A preamble without an SFD can end in a false SFD match on the noise after
+  it when `SFD_TIMEOUT` is long. In the model, a 64-symbol preamble (L 127,
+  D 4, 26 ppm) followed by noise matched 22 symbols after its end with
+  `SFD_TIMEOUT` 96 at a sample SNR of 0 dB, and 84 symbols after its end
+  with `SFD_TIMEOUT` 200 at a first-path SNR of 15 dB, so the packet that
+  followed was lost. No top-level case covers it yet.
 - `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
   unit testbenches repeat their scoreboard and random-number classes.
