@@ -98,6 +98,7 @@ void Acq::arm(const Config& config) {
   inc_loop_ = 0;
   next_boundary_ = 1;
   next_decision_ = 1;
+  qual_restart_cycle_ = -1;
   closed_.clear();
   nco_out_.clear();
   freq_out_.clear();
@@ -445,7 +446,12 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
     while (chip_reached(smp.chip, uint32_t(zext(uint64_t(next_decision_ * b_ - 96), CHIP_W)))) decision(next_decision_++);
   }
 
-  // symbol values
+  // symbol values, from the restart of the qualification at the confirm pulse on
+  if (t == qual_restart_cycle_) {
+    has_ref_ = false;
+    mean_ = 0;
+    sym_acc_.clear();
+  }
   if (sym.valid && confirmed) add_symbol(sym.start, sym.val);
   if (sym.valid && alias_open_ && t > alias_from_) alias_symbol(sym.val);
 
@@ -511,6 +517,7 @@ void Acq::cycle(int64_t t, const Smp& smp, const SymOut& sym, bool match, bool t
       evt.grid = confirm_grid;
       inc_confirm_ = inc_bin_;
       freq_out_[outcome_cycle] = inc_confirm_;
+      qual_restart_cycle_ = outcome_cycle;
 
       clear_search();
       est_ = FreqEstimate();

@@ -283,6 +283,7 @@ class Acq {
   int64_t inc_loop_ = 0;
   int64_t next_boundary_ = 1;
   int64_t next_decision_ = 1;
+  int64_t qual_restart_cycle_ = -1;
   std::map<int64_t, bool> closed_;
   bool est_pending_ = false;
   int64_t est_boundary_ = 0;
