@@ -175,9 +175,7 @@ failing.
   the standard ternary codes have. The testbench uses ±1 m-sequences.
 - Two mutation rows are waived (m13, m14). Both change a reset value that
   the polarity feed overwrites before its first read, so they are equivalent,
-  but a whole-unit `eqy` proof did not finish in the time given to it. The
-  proof of m02 holds only while the acquisition sends no NCO control, and must
-  be revisited when the carrier loop lands.
+  but a whole-unit `eqy` proof did not finish in the time given to it.
 - A preamble without an SFD can end in a false SFD match on the noise after
   it when `SFD_TIMEOUT` is long. In the model, a 64-symbol preamble (L 127,
   D 4, 26 ppm) followed by noise matched 22 symbols after its end with
