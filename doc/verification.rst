@@ -77,7 +77,7 @@ sample-clock offset and run the frequency sweep, the estimate, the alias
 check and the carrier loop. The offset lies in each of the seven bins of a
 sweep in turn, with the preamble starting inside the first block of its bin.
 Two cases run four segments of 131,072 chips at +40 and -40 ppm, so that the
-aligner inserts or drops about 44 samples ahead of every stream consumer.
+aligner inserts or drops about 45 samples ahead of every stream consumer.
 Further cases cover the minimum preamble at 40 ppm, a 64-symbol preamble that
 ends before the sweep reaches its bin (a receive timeout, then the full
 packet), the aligner fraction in the timestamp at +20 and -20 ppm, two
