@@ -57,7 +57,7 @@ int cuwb_model_acq_lag(int lag, int field);
 // Result of the last block, field as CUWB_ACQ_* below.
 long long cuwb_model_acq_result(int field);
 // One cycle of the whole unit after cuwb_model_acq_start, the first call being cycle A+1, with the inputs of
-// that cycle. Sample, symbol and block calls above must not be mixed with it in one packet.
+// that cycle. It steps a unit of its own, apart from the sample, symbol and block calls above.
 void cuwb_model_acq_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int sym_valid, int sym_start,
                           int sym_re, int sym_im, int match, int timeout, int abort);
 // o_nco and o_evt in the cycle last stepped, field as CUWB_ACQ_OUT_* below.
@@ -146,6 +146,15 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_ACQ_OUT_CONFIRM 5
 #define CUWB_ACQ_OUT_FALSE_DET 6
 #define CUWB_ACQ_OUT_BLK_START 7
+#define CUWB_ACQ_OUT_BLK_VALID 8
+#define CUWB_ACQ_OUT_BLK_FIRST 9
+#define CUWB_ACQ_OUT_BLK_LAST 10
+#define CUWB_ACQ_OUT_BLK_QUALIFIED 11
+#define CUWB_ACQ_OUT_BLK_LAG 12
+#define CUWB_ACQ_OUT_BLK_RE 13
+#define CUWB_ACQ_OUT_BLK_IM 14
+#define CUWB_ACQ_OUT_LAG 15
+#define CUWB_ACQ_OUT_GRID 16
 
 // fp result fields
 #define CUWB_FP_NO_FP 0
