@@ -31,22 +31,22 @@ covers it, or says that it has not landed yet.
      - The sweep left a bin before the block's detection was known, so a confirmation came from a block folded in another bin.
      - high
      - Two blocks per bin, candidate then confirmation. The bin holds while a candidate is pending, and the last block of a bin never becomes a candidate, so both blocks of a confirmation share a bin.
-     - not landed yet (no top-level case sweeps bins)
+     - Offset cases that confirm in bins 0 to 6 (``*_ppm_*_bin*``, ``make test-top``), compared with the model
    * - 4
      - At 40 ppm acquisition needs 7 bins, up to 16 blocks to confirm and about 10 qualified blocks for the carrier loop. A 64-symbol preamble never confirms above about 23 ppm.
      - high
      - Block-rate carrier loop over qualified blocks, with the frequency gain falling from 1/8 to 1/32. The interface specification counts the preamble block by block, 256 symbols at 40 ppm with seven bins and 160 with a start bin within half a bin.
-     - not landed yet (no top-level offset case)
+     - ``mp_l127_d4_ppm_m40_psr256`` and ``los_l31_d4_ppm_m40_bin6`` (``make test-top``), which also check ``RES_FREQ`` against the channel's offset. The probability of confirmation is not measured by a test
    * - 5
      - A 16-sample aligner delay line runs out after 100,000 chips at 40 ppm, so segments land 31 taps apart.
      - high
      - Every second move in one direction is a whole chip, dropped or inserted, and units schedule on "reached or passed".
-     - Drop and insert in every stream consumer at unit level (``make test-unit-acq``, ``make test-unit-sts_corr``). Every NCO command now carries its increment as drift, so the aligner moves after confirmation. The top-level test at ±40 ppm has not landed
+     - Drop and insert in every stream consumer at unit level (``make test-unit-acq``, ``make test-unit-sts_corr``). Every NCO command now carries its increment as drift, so the aligner moves after confirmation. Four 131,072-chip segments at ±40 ppm in ``los_l31_d4_ppm_p40_seg4_long`` and ``los_l31_d4_ppm_m40_seg4_long`` (``make test-top``)
    * - 6
      - The timestamp dropped the aligner's sub-sample residual, up to 0.4 ns at 10 ppm.
      - high
      - The timestamp adds the RMARKER fraction minus the mean fraction over the STS pulses. The first specification of this term had its sign reversed, and the first-path chapter now derives it from the aligner's definition of the fraction.
-     - not landed yet (no top-level offset case, and ``cuwb_fp`` still applies the reversed sign)
+     - ``los_l31_d4_ppm_p20_ts_frac`` and ``los_l31_d4_ppm_m20_ts_frac`` (``make test-top``) compare ``RES_TS`` with the model, which follows the corrected sign. ``cuwb_fp`` applies the reversed sign until it is changed
    * - 7
      - The preamble pass overran its block, needed a third SRAM access per cycle and could still run when the STS CIR arrived.
      - high
@@ -66,12 +66,12 @@ covers it, or says that it has not landed yet.
      - Two paths 0.5 dB and 120 degrees apart make a single peak lag hop between blocks, read as 41 kHz of offset.
      - medium
      - Inner product over the candidate's 8 strongest lags for the estimate. The loop takes the inner product with running sums at the 8 strongest lags of its first qualified block, which equal the preamble CIR at those taps.
-     - not landed yet (no top-level case with two close paths at an offset)
+     - ``mp_l127_d4_ppm_p33_two_paths``, two paths 1 dB and 7 ns apart at 33 ppm (``make test-top``)
    * - 11
      - SFD blocks steer the carrier loop and enter the preamble CIR, so the loop steps the NCO inside the SFD.
      - medium
      - Only qualified blocks steer the loop or enter the CIR, and the loop freezes at the SFD match.
-     - Negative and zero symbols against qualification in ``make test-unit-acq``, and the 64-symbol SFD in ``mp_l127_d2_seg2_sfd64`` (``make test-top``). The loop reads the qualified flag of each pass, and an assertion in ``cuwb_acq_nco`` checks that no command follows the match in every case of ``make test-top``
+     - Negative and zero symbols against qualification in ``make test-unit-acq``, and the 64-symbol SFD in ``mp_l127_d2_seg2_sfd64`` (``make test-top``). The loop reads the qualified flag of each pass, and an assertion in ``cuwb_acq_nco`` checks that no command follows the match in every case of ``make test-top``, including the SFD inside a block at an offset (``los_l31_d4_ppm_m33_sfd64_midblock``, ``los_l31_d4_ppm_p27_sfd64_aligned``)
    * - 12
      - An insert during a segment's first pulse skips the first-pulse write of two taps, so the previous packet's sums stay there and give two false taps ahead of the path.
      - high
@@ -81,7 +81,7 @@ covers it, or says that it has not landed yet.
      - A strong preamble detected 10 ppm off the centre bin confirms there, and the phase step of 0.65 cycle per block aliases to -0.35, so the NCO ends one turn per block wrong and no block qualifies.
      - high
      - Hold the bin one more block after confirmation and take the phase step between adjacent despread symbols to choose the turn, limited to one turn either way of the block estimate.
-     - not landed yet (no top-level case off the centre of a bin)
+     - ``mp_l31_d4_ppm_p12_bin1`` and the other offset cases off the centre of their bin (``make test-top``), compared with the model
    * - 14
      - At 15 dB final SNR a despread symbol is only 3 dB above noise, so the rule that all eight symbols of a block pass rejects 82% of good blocks.
      - high
