@@ -140,19 +140,25 @@ failing.
   path that falls between taps reaches the default threshold, and the
   two-tap run rule (`RUN_LEN` 2) rejects it. The threshold and run rule are
   to be revisited, which is one attempt of the two allowed.
-- The frequency sweep, the frequency estimate over the strongest lags, the
-  alias check between bins, the carrier loop and the NCO control of
-  `cuwb_acq` are not built. The receiver works only when `NCO_START` is
-  within a fraction of a bin of the true offset, the aligner never moves,
-  and the offset part of use case 1 and all of use case 3 have not been run.
-  Design review findings 3, 4, 6, 10 and 13 are open for that reason.
+- At the lowest SNR of the requirements a frequency bin confirms at its
+  first visit in 63% of packets averaged over the bin (13% at half a bin,
+  from a Monte Carlo of the detection rule), and a missed dwell returns only
+  after a full sweep. The preamble limit holds only when the offset bin
+  confirms at once, and the offset part of use case 1 and use case 3 have
+  not been run through `make accuracy` (design review 16).
+- The carrier loop's last command can act up to 68 chips into segment 0 when
+  the RMARKER falls within 68 chips before a block boundary and
+  `STS_OFFSET` is shorter than that (design review 21).
+- The loop's residual below 990 Hz after sixteen updates comes from a
+  block-level simulation (98.5% at an 8 kHz RMS start error, 95% at 11 kHz),
+  not from the design. The wrong-turn rate of the alias check has not been
+  measured on the design.
 - `RES_FREQ` is captured at confirmation and reads zero. It must be captured
   at the SFD match once the estimate exists.
-- The timestamp's aligner terms are built in `cuwb_fp` but have never been
-  exercised, because the aligner does not move. Their sign in the first-path
-  chapter (mean fraction minus the RMARKER fraction) is the opposite of the
-  architecture plan's wording and has not been checked against a channel
-  with an offset.
+- The first-path chapter now subtracts the mean aligner fraction and adds
+  the RMARKER fraction, as the aligner's definition of the fraction
+  requires. `cuwb_fp` still applies the reversed sign, so `RES_TS` misses by
+  up to one sample at 40 ppm until it is changed.
 - The interferer notch has fixed parameters and no register fields, its
   detection is not visible to firmware, and no top-level case has an
   interferer or saturation bursts.
@@ -176,7 +182,8 @@ failing.
 - Two mutation rows are waived (m13, m14). Both change a reset value that
   the polarity feed overwrites before its first read, so they are equivalent,
   but a whole-unit `eqy` proof did not finish in the time given to it. The
-  proof of m02 holds only while the acquisition sends no NCO control, and must
-  be revisited when the carrier loop lands.
+  proof of m02 held only while the acquisition sent no NCO control. Every
+  NCO command now carries a drift, so the row must be run again against the
+  offset cases.
 - `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
   unit testbenches repeat their scoreboard and random-number classes.
