@@ -60,10 +60,12 @@ Carrier and drift
 
 The NCO increment is changed only at block boundaries, by commands that
 ``cuwb_acq`` sends 15 chips ahead of the block so that they act on its first
-sample. The carrier loop measures each qualified block against running sums
-of the block CIRs at the eight strongest lags of the first qualified block.
-These sums are the preamble CIR at those taps, kept in ``cuwb_acq`` so that
-the loop needs no read port on the preamble CIR memory. The loop corrects
+sample. The carrier loop measures each qualified block against the block
+CIR values at the eight strongest lags of the first qualified block. After
+twelve updates these values become running sums over the later qualified
+blocks, that is the preamble CIR at those taps without its early blocks, kept
+in ``cuwb_acq`` so that the loop needs no read port on the preamble CIR
+memory. The loop corrects
 half the phase error and a falling fraction of the frequency error two
 blocks after the measured block, and it freezes at the SFD match, so the NCO
 holds its phase and increment through the STS.

@@ -35,7 +35,7 @@ covers it, or says that it has not landed yet.
    * - 4
      - At 40 ppm acquisition needs 7 bins, up to 16 blocks to confirm and about 10 qualified blocks for the carrier loop. A 64-symbol preamble never confirms above about 23 ppm.
      - high
-     - Block-rate carrier loop over qualified blocks, with the frequency gain falling from 1/8 to 1/32. The interface specification counts the preamble block by block, 256 symbols at 40 ppm with seven bins and 160 with a start bin within half a bin.
+     - Block-rate carrier loop over qualified blocks, with the frequency gain falling from 1/8 to 1/32. The interface specification counts the preamble block by block, 312 symbols at 40 ppm with seven bins and 184 with a start bin within half a bin.
      - ``mp_l127_d4_ppm_m40_psr256`` and ``los_l31_d4_ppm_m40_bin6`` (``make test-top``), which also check ``RES_FREQ`` against the channel's offset. The probability of confirmation is not measured by a test
    * - 5
      - A 16-sample aligner delay line runs out after 100,000 chips at 40 ppm, so segments land 31 taps apart.
