@@ -52,18 +52,11 @@ module cuwb_acq_nco
   localparam int DIV_STEPS = 25;
   localparam int DIV_W = $clog2(DIV_STEPS + 1);
   localparam int REM_W = LD_W + 1;
-  localparam int SYM_SCALED_W = 12;
-  localparam int SYM_SHIFT_W = 4;
-  localparam int SYM_PROD_W = 2 * SYM_SCALED_W;
-  localparam int Y_W = 30;
-  localparam int Y_COUNT_W = 2;
-  localparam int Y_DRAIN = 8;
   localparam int Q_UPDATES = 63;
   localparam int Q_COUNT_W = 6;
   localparam int GEAR_W = 4;
   localparam int Q_FREEZE = 12;
-  localparam int ALIAS_W = ANGLE_W + 6;
-  localparam int TURN_MAX = 3;
+
   localparam int PHASE_SHIFT = 7;
 
   logic kill;
@@ -168,21 +161,9 @@ module cuwb_acq_nco
   logic signed [ANGLE_W-1:0] te_r;
   logic y_on_r;
   logic y_stop;
-  logic [3:0] y_drain_r;
-  logic y_angle_start;
-  logic y_angle_done;
-  logic y_angle_busy;
-  logic w_angle_busy;
-  logic w_angle_done;
-  logic signed [ANGLE_W-1:0] ts;
-  logic signed [ANGLE_W-1:0] ts_wide;
-  logic [3:0] alias_r;
-  logic signed [ALIAS_W-1:0] coarse;
-  logic signed [ALIAS_W-1:0] fine;
-  logic signed [ALIAS_W-1:0] unwrap_r;
-  logic signed [ALIAS_W-1:0] fine_r;
-  logic signed [ALIAS_W-1:0] fine_adj_r;
-  logic signed [ALIAS_W-1:0] turn_diff_r;
+  logic sym_take;
+  logic alias_busy;
+  logic alias_done;
   logic signed [2:0] turn;
   logic signed [TURN_W-1:0] tf_r;
   logic mul_start_est_r;
@@ -229,321 +210,22 @@ module cuwb_acq_nco
   assign y_stop = d_hit && est_armed_r && (est_d_r == 2'd1);
   assign pass_loop = i_pass_done && i_pass_qual && ref_valid_r;
 
-  // symbols for the alias check
-  logic sym_take_r;
-  logic sym_first_r;
-  symv_cplx_t sym_val_r;
-  logic [SYMV_W-1:0] sym_or_r;
-  logic [SYM_SHIFT_W-1:0] sym_shift;
-  logic [SYM_SHIFT_W-1:0] sym_shift_r;
-  logic signed [SYMV_W-1:0] sym_re_shifted;
-  logic signed [SYMV_W-1:0] sym_im_shifted;
-  logic signed [SYM_SCALED_W-1:0] ys_re_r;
-  logic signed [SYM_SCALED_W-1:0] ys_im_r;
-  logic signed [SYM_SCALED_W-1:0] yp_re_r;
-  logic signed [SYM_SCALED_W-1:0] yp_im_r;
-  logic [Y_COUNT_W-1:0] y_count_r;
-  logic ys_valid_r;
-  logic yp_valid_r;
-  logic signed [SYM_PROD_W-1:0] y_rr_r;
-  logic signed [SYM_PROD_W-1:0] y_ii_r;
-  logic signed [SYM_PROD_W-1:0] y_ir_r;
-  logic signed [SYM_PROD_W-1:0] y_ri_r;
-  logic y_prod_r;
-  logic y_term_r;
-  logic [1:0] y_add_r;
-  logic signed [SYM_PROD_W:0] y_term_re_r;
-  logic signed [SYM_PROD_W:0] y_term_im_r;
-  logic [Y_W-1:0] y_sum_re;
-  logic [Y_W-1:0] y_sum_im;
-  logic signed [Y_W-1:0] y_re_r;
-  logic signed [Y_W-1:0] y_im_r;
+  // turn of the estimate from the despread symbols
+  assign sym_take = i_sym.valid && y_on_r && !y_stop;
 
-  logic signed [SYM_SCALED_W-1:0] z_re;
-  logic signed [SYM_SCALED_W-1:0] z_im;
-  logic signed [SYM_SCALED_W-1:0] z1_re_r;
-  logic signed [SYM_SCALED_W-1:0] z1_im_r;
-  logic signed [SYM_SCALED_W-1:0] z2_re_r;
-  logic signed [SYM_SCALED_W-1:0] z2_im_r;
-  logic [1:0] z_count_r;
-  logic w_any_r;
-  logic signed [SYM_PROD_W-1:0] w_rr_r;
-  logic signed [SYM_PROD_W-1:0] w_ii_r;
-  logic signed [SYM_PROD_W-1:0] w_ir_r;
-  logic signed [SYM_PROD_W-1:0] w_ri_r;
-  logic w_prod_r;
-  logic w_term_r;
-  logic [1:0] w_add_r;
-  logic signed [SYM_PROD_W:0] w_term_re_r;
-  logic signed [SYM_PROD_W:0] w_term_im_r;
-  logic [Y_W-1:0] w_sum_re;
-  logic [Y_W-1:0] w_sum_im;
-  logic signed [Y_W-1:0] w_re_r;
-  logic signed [Y_W-1:0] w_im_r;
-
-  function automatic logic signed [SYM_SCALED_W-1:0] clamp12(input logic signed [SYMV_W-1:0] v);
-    if (v > SYMV_W'(2 ** (SYM_SCALED_W - 1) - 1)) begin
-      clamp12 = SYM_SCALED_W'(2 ** (SYM_SCALED_W - 1) - 1);
-    end else if (v < -SYMV_W'(2 ** (SYM_SCALED_W - 1))) begin
-      clamp12 = SYM_SCALED_W'(-(2 ** (SYM_SCALED_W - 1)));
-    end else begin
-      clamp12 = SYM_SCALED_W'(v);
-    end
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || kill) begin
-      sym_take_r <= 1'b0;
-    end else begin
-      sym_take_r <= i_sym.valid && y_on_r && !y_stop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sym_first_r <= (y_count_r == '0);
-    sym_val_r <= i_sym.val;
-    sym_or_r <= (i_sym.val.re[SYMV_W-1] ? ~i_sym.val.re : i_sym.val.re) |
-        (i_sym.val.im[SYMV_W-1] ? ~i_sym.val.im : i_sym.val.im);
-  end
-
-  // the first symbol sets the shift that keeps it within 9 bits
-  always_comb begin
-    sym_shift = '0;
-    for (int s = 1; s <= SYMV_W - 10; s++) begin
-      if ((sym_or_r >> (8 + s)) != '0) begin
-        sym_shift = SYM_SHIFT_W'(s);
-      end
-    end
-    if (!sym_first_r) begin
-      sym_shift = sym_shift_r;
-    end
-  end
-
-  assign sym_re_shifted = sym_val_r.re >>> sym_shift;
-  assign sym_im_shifted = sym_val_r.im >>> sym_shift;
-
-  always_ff @(posedge i_clk) begin
-    if (sym_take_r) begin
-      sym_shift_r <= sym_shift;
-      ys_re_r <= clamp12(sym_re_shifted);
-      ys_im_r <= clamp12(sym_im_shifted);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || kill || i_confirm) begin
-      ys_valid_r <= 1'b0;
-      yp_valid_r <= 1'b0;
-      y_count_r  <= '0;
-    end else begin
-      ys_valid_r <= sym_take_r;
-      if (sym_take_r && y_count_r != '1) begin
-        y_count_r <= y_count_r + 1'b1;
-      end
-      if (ys_valid_r) begin
-        yp_valid_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ys_valid_r) begin
-      yp_re_r <= ys_re_r;
-      yp_im_r <= ys_im_r;
-      y_rr_r  <= ys_re_r * yp_re_r;
-      y_ii_r  <= ys_im_r * yp_im_r;
-      y_ir_r  <= ys_im_r * yp_re_r;
-      y_ri_r  <= ys_re_r * yp_im_r;
-    end
-  end
-
-  // sums of adjacent symbols, stepped over two symbols
-  assign z_re = SYM_SCALED_W'(((SYM_SCALED_W + 1)'(ys_re_r) + (SYM_SCALED_W + 1)'(yp_re_r)) >>> 1);
-  assign z_im = SYM_SCALED_W'(((SYM_SCALED_W + 1)'(ys_im_r) + (SYM_SCALED_W + 1)'(yp_im_r)) >>> 1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || kill || i_confirm) begin
-      z_count_r <= '0;
-      w_any_r   <= 1'b0;
-    end else if (ys_valid_r && yp_valid_r) begin
-      if (z_count_r != 2'd2) begin
-        z_count_r <= z_count_r + 1'b1;
-      end else begin
-        w_any_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ys_valid_r && yp_valid_r) begin
-      z1_re_r <= z_re;
-      z1_im_r <= z_im;
-      z2_re_r <= z1_re_r;
-      z2_im_r <= z1_im_r;
-      w_rr_r  <= z_re * z2_re_r;
-      w_ii_r  <= z_im * z2_im_r;
-      w_ir_r  <= z_im * z2_re_r;
-      w_ri_r  <= z_re * z2_im_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || kill) begin
-      w_prod_r <= 1'b0;
-      w_term_r <= 1'b0;
-      w_add_r  <= '0;
-    end else begin
-      w_prod_r <= ys_valid_r && yp_valid_r && (z_count_r == 2'd2);
-      w_term_r <= w_prod_r;
-      w_add_r  <= {w_add_r[0], w_term_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (w_prod_r) begin
-      w_term_re_r <= (SYM_PROD_W + 1)'(w_rr_r) + (SYM_PROD_W + 1)'(w_ii_r);
-      w_term_im_r <= (SYM_PROD_W + 1)'(w_ir_r) - (SYM_PROD_W + 1)'(w_ri_r);
-    end
-  end
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_w_re (
-      .i_clk  (i_clk),
-      .i_a    (w_re_r),
-      .i_b    (Y_W'(w_term_re_r)),
-      .i_carry(1'b0),
-      .o_sum  (w_sum_re)
-  );
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_w_im (
-      .i_clk  (i_clk),
-      .i_a    (w_im_r),
-      .i_b    (Y_W'(w_term_im_r)),
-      .i_carry(1'b0),
-      .o_sum  (w_sum_im)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (i_confirm) begin
-      w_re_r <= '0;
-      w_im_r <= '0;
-    end else if (w_add_r[1]) begin
-      w_re_r <= w_sum_re;
-      w_im_r <= w_sum_im;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || kill) begin
-      y_prod_r <= 1'b0;
-      y_term_r <= 1'b0;
-      y_add_r  <= '0;
-    end else begin
-      y_prod_r <= ys_valid_r && yp_valid_r;
-      y_term_r <= y_prod_r;
-      y_add_r  <= {y_add_r[0], y_term_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (y_prod_r) begin
-      y_term_re_r <= (SYM_PROD_W + 1)'(y_rr_r) + (SYM_PROD_W + 1)'(y_ii_r);
-      y_term_im_r <= (SYM_PROD_W + 1)'(y_ir_r) - (SYM_PROD_W + 1)'(y_ri_r);
-    end
-  end
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_y_re (
-      .i_clk  (i_clk),
-      .i_a    (y_re_r),
-      .i_b    (Y_W'(y_term_re_r)),
-      .i_carry(1'b0),
-      .o_sum  (y_sum_re)
-  );
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_y_im (
-      .i_clk  (i_clk),
-      .i_a    (y_im_r),
-      .i_b    (Y_W'(y_term_im_r)),
-      .i_carry(1'b0),
-      .o_sum  (y_sum_im)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (i_confirm) begin
-      y_re_r <= '0;
-      y_im_r <= '0;
-    end else if (y_add_r[1]) begin
-      y_re_r <= y_sum_re;
-      y_im_r <= y_sum_im;
-    end
-  end
-
-  // alias: the symbol phase step picks the turn of the block estimate
-  assign y_angle_start = (y_drain_r == 4'd1);
-
-  cuwb_acq_vangle #(
-      .IN_W(Y_W)
-  ) u_y_angle (
+  cuwb_acq_alias u_alias (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_kill (kill),
-      .i_start(y_angle_start),
-      .i_x    (y_re_r),
-      .i_y    (y_im_r),
-      .o_busy (y_angle_busy),
-      .o_done (y_angle_done),
-      .o_angle(ts)
+      .i_clear(i_confirm),
+      .i_sym  (i_sym),
+      .i_take (sym_take),
+      .i_stop (y_stop),
+      .i_te   (te_r),
+      .o_busy (alias_busy),
+      .o_done (alias_done),
+      .o_turn (turn)
   );
-
-  cuwb_acq_vangle #(
-      .IN_W(Y_W)
-  ) u_w_angle (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_kill (kill),
-      .i_start(y_angle_start),
-      .i_x    (w_re_r),
-      .i_y    (w_im_r),
-      .o_busy (w_angle_busy),
-      .o_done (w_angle_done),
-      .o_angle(ts_wide)
-  );
-
-  // the one-symbol step unwraps the two-symbol step, which picks the turn
-  assign coarse = ALIAS_W'(ts) <<< 3;
-  assign fine = ALIAS_W'(ts_wide) <<< 2;
-
-  always_ff @(posedge i_clk) begin
-    if (alias_r[0]) begin
-      unwrap_r <= coarse - fine + ALIAS_W'(2 ** (ANGLE_W + 1));
-      fine_r   <= w_any_r ? fine : coarse;
-    end
-    if (alias_r[1]) begin
-      fine_adj_r <= w_any_r ? fine_r + ((unwrap_r >>> (ANGLE_W + 2)) <<< (ANGLE_W + 2)) : fine_r;
-    end
-    if (alias_r[2]) begin
-      turn_diff_r <= (fine_adj_r - ALIAS_W'(te_r) + ALIAS_W'(2 ** (ANGLE_W - 1))) >>> ANGLE_W;
-    end
-  end
-
-  always_comb begin
-    if (y_count_r < 2'd2) begin
-      turn = '0;
-    end else if (turn_diff_r > ALIAS_W'(TURN_MAX)) begin
-      turn = 3'(TURN_MAX);
-    end else if (turn_diff_r < -ALIAS_W'(TURN_MAX)) begin
-      turn = -3'(TURN_MAX);
-    end else begin
-      turn = 3'(turn_diff_r);
-    end
-  end
 
   // reciprocal product, one user at a time
   assign mul_start = mul_start_est_r || (i_dot_done && dot_loop_r && loop_wait_r);
@@ -576,8 +258,6 @@ module cuwb_acq_nco
       te_pass_r <= 1'b0;
       te_wait_r <= 1'b0;
       y_on_r <= 1'b0;
-      y_drain_r <= '0;
-      alias_r <= '0;
       mul_start_est_r <= 1'b0;
     end else begin
       mul_start_est_r <= 1'b0;
@@ -602,12 +282,8 @@ module cuwb_acq_nco
       end
       if (y_stop) begin
         y_on_r <= 1'b0;
-        y_drain_r <= 4'(Y_DRAIN);
-      end else if (y_drain_r != '0) begin
-        y_drain_r <= y_drain_r - 1'b1;
       end
-      alias_r <= {alias_r[2:0], y_angle_done && w_angle_done && est_armed_r};
-      if (alias_r[3]) begin
+      if (alias_done && est_armed_r) begin
         mul_start_est_r <= 1'b1;
       end
       if (mul_done && !mul_for_loop_r && est_armed_r) begin
@@ -629,7 +305,7 @@ module cuwb_acq_nco
     if (te_wait_r && i_dot_done) begin
       te_r <= i_dot_angle;
     end
-    if (alias_r[3]) begin
+    if (alias_done) begin
       tf_r <= TURN_W'(te_r) + (TURN_W'(turn) <<< ANGLE_W);
     end
     if (mul_done && !mul_for_loop_r) begin
@@ -815,9 +491,8 @@ module cuwb_acq_nco
       k_hit && !i_searching && est_armed_r && est_k_r == 2'd1 |-> est_ready_r);
   a_loop_mul_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) mul_start |-> !mul_busy);
-  a_alias_before_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill)
-      y_angle_start |-> !y_angle_busy && !w_angle_busy);
+  a_alias_idle_at_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) y_stop |-> !alias_busy);
 `endif
 
 endmodule
