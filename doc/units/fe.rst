@@ -393,7 +393,9 @@ Rate
    ``rate = sat24((drift * DRIFT_RATIO) >>> 15)``
 
    where ``sat24`` saturates to ``-2^23`` to ``2^23 - 1``, in ``2^-24``
-   sample per cycle. The rate is zero from ``arm``. A second ``i_nco.valid`` within 17 cycles restarts the
+   sample per cycle. The rate is zero from ``arm``. ``cuwb_acq`` sends its
+   increment as the drift with every command, the first in cycle ``A + 2``
+   with ``NCO_START``, so the rate follows the NCO from cycle ``A + 20``. A second ``i_nco.valid`` within 17 cycles restarts the
    computation, and the earlier drift is never applied.
 
 Enable
