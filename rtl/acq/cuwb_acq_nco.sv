@@ -473,10 +473,11 @@ module cuwb_acq_nco
     end
   end
 
+  // a command withheld by the match still leaves its fields zero
   assign o_nco.valid = cmd_valid_r;
-  assign o_nco.inc = cmd_inc_r;
-  assign o_nco.phase = cmd_phase_r;
-  assign o_nco.drift = cmd_inc_r;
+  assign o_nco.inc = cmd_valid_r ? cmd_inc_r : '0;
+  assign o_nco.phase = cmd_valid_r ? cmd_phase_r : '0;
+  assign o_nco.drift = cmd_valid_r ? cmd_inc_r : '0;
   assign o_freq = i_confirm ? cur_inc_r : (cmd_valid_r && !i_searching) ? cmd_inc_r : freq_r;
   assign o_close = close_r;
   assign o_qual_restart = cmd_valid_r && cmd_est_r;

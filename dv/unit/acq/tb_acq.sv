@@ -38,6 +38,11 @@ package tb_acq_pkg;
   import "DPI-C" function int cuwb_model_acq_lag(input int lag, input int field);
   import "DPI-C" function longint cuwb_model_acq_result(input int field);
   import "DPI-C" function int cuwb_model_acq_strong(input int rank);
+  import "DPI-C" function void cuwb_model_acq_cycle(input int valid, input int chip, input int re0, input int im0,
+                                                     input int re1, input int im1, input int sym_valid,
+                                                     input int sym_start, input int sym_re, input int sym_im,
+                                                     input int match, input int timeout, input int abort_in);
+  import "DPI-C" function longint cuwb_model_acq_out(input int field);
 
   localparam int REG_PRE_CFG = 'h040;
   localparam int REG_ACQ_CFG = 'h044;
@@ -47,6 +52,18 @@ package tb_acq_pkg;
   localparam int ACQ_OUTCOME = 4;
   localparam int ACQ_CONFIRMED = 5;
   localparam int ACQ_QUALIFIED = 8;
+
+  // outputs of the cycle-level model
+  localparam int OUT_NCO_VALID = 0;
+  localparam int OUT_NCO_INC = 1;
+  localparam int OUT_NCO_PHASE = 2;
+  localparam int OUT_NCO_DRIFT = 3;
+  localparam int OUT_FREQ = 4;
+  localparam int OUT_CONFIRM_CYCLE = 5;
+  localparam int OUT_FALSE_DET_CYCLE = 6;
+  localparam int OUT_BLK_QUALIFIED = 11;
+  localparam int OUT_LAG = 15;
+  localparam int OUT_GRID = 16;
 
   localparam int OUT_CONFIRM = 2;
   localparam int OUT_FALSE = 3;
@@ -557,6 +574,12 @@ package tb_acq_pkg;
           quiet_from = (outcome > t ? outcome : t) + 2;
         end
 
+        // the cycle-level model sees the same inputs from the cycle after arm
+        if (t > arm_cycle && !in_reset)
+          cuwb_model_acq_cycle(int'(smp.valid), int'(smp.chip), int'(smp.s0.re), int'(smp.s0.im), int'(smp.s1.re),
+                               int'(smp.s1.im), int'(sym.valid), int'(sym.start), int'(sym.val.re),
+                               int'(sym.val.im), int'(sfd.match), int'(sfd.timeout), int'(ctrl.abort));
+
         // drive
         vif.ctrl = ctrl;
         vif.smp = smp;
@@ -574,9 +597,9 @@ package tb_acq_pkg;
         if (!in_reset && !skip) begin
           blk_t got = vif.blk;
           acq_evt_t evt = vif.evt;
-          bit want_confirm = !stopped && expected_event.exists(t) && expected_event[t] == OUT_CONFIRM;
-          bit want_false = !stopped && expected_event.exists(t) &&
-                           (expected_event[t] == OUT_FALSE || expected_event[t] == OUT_FALSE_CANDIDATE);
+          // the sweep closes a bin at a restart, which only the cycle-level model follows
+          bit want_confirm = cuwb_model_acq_out(OUT_CONFIRM_CYCLE) != 0;
+          bit want_false = cuwb_model_acq_out(OUT_FALSE_DET_CYCLE) != 0;
           bit blk_start_expected = !stopped && expected_blk_start.exists(t) && !(matched && t > match_at);
 
           // lag timing, then lag content in order of arrival
@@ -590,6 +613,8 @@ package tb_acq_pkg;
               sb.check(1'b0, $sformatf("blk content: lag %0d with no lag expected", got.lag));
             end else begin
               blk_t want = expected_beats.pop_front();
+              // the estimate command restarts the qualification, which only the cycle-level model follows
+              want.qualified = cuwb_model_acq_out(OUT_BLK_QUALIFIED) != 0;
               sb.check(got == want,
                        $sformatf("blk content: got first %0d last %0d qual %0d lag %0d (%0d,%0d), model %0d %0d %0d %0d (%0d,%0d)",
                                  got.first, got.last, got.qualified, got.lag, int'(got.val.re), int'(got.val.im),
@@ -604,15 +629,24 @@ package tb_acq_pkg;
           sb.check(evt.false_det == want_false,
                    $sformatf("false_det %0d, expected %0d", evt.false_det, want_false));
           if (want_confirm) begin
-            held_lag = event_lag[t];
-            held_grid = event_grid[t];
+            held_lag = int'(cuwb_model_acq_out(OUT_LAG));
+            held_grid = int'(cuwb_model_acq_out(OUT_GRID));
             confirms++;
           end
           if (want_false) false_dets++;
           if (t > arm_cycle)
             sb.check(int'(evt.lag) == held_lag && int'(evt.grid) == held_grid,
                      $sformatf("lag %0d grid %0d, expected %0d %0d", evt.lag, evt.grid, held_lag, held_grid));
-          sb.check(evt.freq == '0 && vif.nco == '0, "nco control or frequency not zero");
+          sb.check(vif.nco.valid == (cuwb_model_acq_out(OUT_NCO_VALID) != 0) &&
+                       longint'(vif.nco.inc) == cuwb_model_acq_out(OUT_NCO_INC) &&
+                       longint'(vif.nco.phase) == cuwb_model_acq_out(OUT_NCO_PHASE) &&
+                       longint'(vif.nco.drift) == cuwb_model_acq_out(OUT_NCO_DRIFT),
+                   $sformatf("nco: valid %0d inc %0d phase %0d drift %0d, model %0d %0d %0d %0d", vif.nco.valid,
+                             vif.nco.inc, vif.nco.phase, vif.nco.drift, cuwb_model_acq_out(OUT_NCO_VALID),
+                             cuwb_model_acq_out(OUT_NCO_INC), cuwb_model_acq_out(OUT_NCO_PHASE),
+                             cuwb_model_acq_out(OUT_NCO_DRIFT)));
+          sb.check(longint'(evt.freq) == cuwb_model_acq_out(OUT_FREQ),
+                   $sformatf("freq %0d, model %0d", evt.freq, cuwb_model_acq_out(OUT_FREQ)));
 
           // strongest lags of the block against the model, in rank order
           if (!stopped && strong_due.exists(t)) begin
