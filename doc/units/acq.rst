@@ -379,8 +379,9 @@ block qualifies when ``2*v >= M`` and then updates
 
 ``M = M + ((v - M) >> 3)``.
 
-A block that does not qualify leaves ``M`` unchanged. A confirmation clears the
-reference and the counts. ``cuwb_sfd`` despreads from the first grid symbol
+A block that does not qualify leaves ``M`` unchanged. A restart clears the
+reference and the counts of both fold buffers in its cycle. A symbol received
+in the restart cycle or later still counts for its block. ``cuwb_sfd`` despreads from the first grid symbol
 that starts at least 64 chips after the confirmation. The confirmation by
 block ``b`` is signalled during block ``b+1``, after the first symbol of block
 ``b+1`` has started, so block ``b+1`` never has eight symbols. The estimate
