@@ -36,7 +36,7 @@ covers it, or says that it has not landed yet.
      - At 40 ppm acquisition needs 7 bins, up to 16 blocks to confirm and about 10 qualified blocks for the carrier loop. A 64-symbol preamble never confirms above about 23 ppm.
      - high
      - Block-rate carrier loop over qualified blocks, with the frequency gain falling from 1/8 to 1/32. The interface specification counts the preamble block by block, 312 symbols at 40 ppm with seven bins and 184 with a start bin within half a bin.
-     - ``mp_l127_d4_ppm_m40_psr256`` and ``los_l31_d4_ppm_m40_bin6`` (``make test-top``), which also check ``RES_FREQ`` against the channel's offset. The probability of confirmation is not measured by a test
+     - ``mp_l127_d4_ppm_m40_psr312`` and ``los_l31_d4_ppm_m40_bin6`` (``make test-top``), which also check ``RES_FREQ`` against the channel's offset. The probability of confirmation is not measured by a test
    * - 5
      - A 16-sample aligner delay line runs out after 100,000 chips at 40 ppm, so segments land 31 taps apart.
      - high
@@ -106,7 +106,7 @@ covers it, or says that it has not landed yet.
      - The one-symbol phase step picks the wrong turn in 4 to 9% of packets at the lowest SNR.
      - high
      - The step over two symbols of adjacent sums picks the turn, and the one-symbol step only unwraps it. The estimate is taken between the confirming block and the next, because a candidate block that holds the preamble only in part biases it.
-     - Offset cases of ``make test-top`` compared with the model. The wrong-turn rate has not been measured on the design
+     - ``mp_l31_d4_ppm_p33_far_bin``, whose candidate block holds the preamble only in part (``make test-top``), and the other offset cases compared with the model. The wrong-turn rate has not been measured on the design
    * - 19
      - The running sum as loop reference trails the block phase, so 12 updates leave more than 990 Hz in 40% of packets.
      - high
