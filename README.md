@@ -151,6 +151,25 @@ failing.
   chapter (mean fraction minus the RMARKER fraction) is the opposite of the
   architecture plan's wording and has not been checked against a channel
   with an offset.
+- At the lowest SNR of the requirements a frequency bin confirms at its
+  first visit in 63% of packets averaged over the bin (13% at half a bin,
+  from a Monte Carlo of the detection rule), and a missed dwell returns only
+  after a full sweep. The preamble limit holds only when the offset bin
+  confirms at once, and the offset part of use case 1 and use case 3 have
+  not been run through `make accuracy` (design review 16).
+- The carrier loop's last command can act up to 68 chips into segment 0 when
+  the RMARKER falls within 68 chips before a block boundary and
+  `STS_OFFSET` is shorter than that (design review 21).
+- The loop's residual below 990 Hz after sixteen updates comes from a
+  block-level simulation (98.5% at an 8 kHz RMS start error, 95% at 11 kHz),
+  not from the design. The wrong-turn rate of the alias check has not been
+  measured on the design.
+- `RES_FREQ` is captured at confirmation and reads zero. It must be captured
+  at the SFD match once the estimate exists.
+- The first-path chapter now subtracts the mean aligner fraction and adds
+  the RMARKER fraction, as the aligner's definition of the fraction
+  requires. `cuwb_fp` still applies the reversed sign, so `RES_TS` misses by
+  up to one sample at 40 ppm until it is changed.
 - The interferer notch has fixed parameters and no register fields, its
   detection is not visible to firmware, and no top-level case has an
   interferer or saturation bursts.
@@ -228,5 +247,8 @@ failing.
   `SFD_TIMEOUT` 96 at a sample SNR of 0 dB, and 84 symbols after its end
   with `SFD_TIMEOUT` 200 at a first-path SNR of 15 dB, so the packet that
   followed was lost. No top-level case covers it yet.
+  proof of m02 held only while the acquisition sent no NCO control. Every
+  NCO command now carries a drift, so the row must be run again against the
+  offset cases.
 - `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
   unit testbenches repeat their scoreboard and random-number classes.
