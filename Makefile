@@ -46,6 +46,7 @@ include dv/tb/tb.mk
 include dv/unit/unit.mk
 include dv/accuracy/accuracy.mk
 include dv/mutants.mk
+include dv/tb/coverage.mk
 
 test: tools
 	$(MAKE) test-unit

@@ -28,7 +28,7 @@ with ``N passed, N failed``.
      - Scope
    * - Top level
      - ``make test-top``
-     - ADC, AXI4-Stream and APB agents, scoreboard against the model, the truth and the latency limit. One packet or a sequence of packets per case file in ``dv/tests/cases``.
+     - ADC, AXI4-Stream and APB agents, scoreboard against the model, the truth and the latency limit. One packet or a sequence of packets per case file in ``dv/tests/cases``, and constrained-random packets drawn from fixed seeds.
    * - ``cuwb_acq``
      - ``make test-unit-acq``
      - every block CIR lag with its cycle, detection, confirmation, qualification, block starts, SFD timeout, abort, re-arm and reset in traffic
@@ -70,13 +70,80 @@ Top-level cases
    * - Registers
      - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, configuration written during a packet, CIR window while busy
 
+Random packets
+--------------
+
+The packet class ``tb_packet`` (``dv/tb/cuwb_tb_packet.svh``) holds, as
+``rand`` fields, everything that firmware, the key unit and the channel can
+vary. One ``randomize()`` call draws a whole packet. ``post_randomize`` then
+fills the preamble code and the SFD pattern and turns the drawn action into a
+step. The testbench binary run with ``+draw=<file> +seed=<n>`` writes the
+packet as a case file, the channel model renders it, and the testbench runs it
+like a directed case. The constraint solver behind ``randomize()`` is ``z3``,
+and a run without it fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fields
+     - Range
+   * - ``CODE_LEN``, ``SPREAD``
+     - 31 to 127 elements, ``CODE_LEN * SPREAD`` of 64 to 512 chips
+   * - preamble code
+     - ternary with ideal periodic autocorrelation in three draws of four (lengths 31, 52, 91 and 124), otherwise random ±1
+   * - preamble length, SFD
+     - 32 to 64 symbols, ``SFD_LEN`` 4 to 64 with a random ternary pattern, ``SFD_THR`` 64 to 192, ``SFD_TIMEOUT`` 16 to 400
+   * - STS
+     - 1 to 4 segments of 16 to 256 units of 512 chips, gap of 0 to 1,048,568 chips in steps of 8, ``STS_OFFSET`` 0 to 2,048, ``WIN_PRE`` 0 to 96
+   * - detection and first path
+     - ``DET_FACTOR``, ``LAG_TOL``, ``DC_SHIFT``, ``BLANK_HOLD``, ``NOISE_FACTOR``, ``PEAK_FRAC``, ``QUANTILE``, ``RUN_LEN``, ``CONS_TAPS``, ``CONS_POW`` and ``REL_FRAC`` around their reset values
+   * - channel
+     - line of sight or multipath, SNR of -4 to 25 dB (at least 8 dB in four packets of five), first path up to 12 dB below the peak, a continuous-wave interferer in one packet of five, ADC peak level of 64 to 192 so that the larger pulses clip
+   * - offsets
+     - carrier and sample-clock offset of 0 ppm with ``NCO_START`` 0 (``PPM_MAX`` in the class)
+   * - timing
+     - polarity source stalled in 0 to 80% of cycles, 0 to 4 idle APB cycles between accesses
+   * - action ahead of the checked packet
+     - none, ABORT (with or without FLUSH), reset (with FLUSH before or with START), FLUSH or START while busy, early or late TLAST, underrun, ADC gap, at a phase, a segment or a few cycles around confirmation, match or DONE
+
+The ternary codes are built from perfect sequences. The length-31 code is
+code index 1 of the length-31 ternary codes of IEEE Std 802.15.4-2011, clause
+14.2.5.1 (SHR preamble). The product of perfect sequences of coprime lengths
+is perfect, so 52, 91 and 124 are built from the perfect sequences of length 4
+(``+++-``), 7, 13 and 31. A cyclic shift, a decimation by a unit and a sign
+change are drawn on top. Every drawn ternary code is checked for ideal
+periodic autocorrelation before it is written. The m-sequence codes of the
+directed cases are kept.
+
+The checked packet may end in any way. The model decides the expected events,
+status and result registers, and the CIR memories are compared word for word
+whenever the packet raised DONE. Actions need a packet that the model
+completes, so they are drawn only with an SNR of at least 8 dB and a ternary
+code, and they are left out, with a line in the log, when the model finds no
+result.
+
+``make test-top`` runs the packets of seeds 1 to 24 (``rand_1`` to
+``rand_24``). ``TB_RAND_COUNT`` and ``TB_RAND_FIRST`` select other seeds
+outside CI, for example ``make test-top TB_RAND_COUNT=500 TB_RAND_FIRST=1000``.
+The draw depends on the solver, so a failing seed is kept as a directed case
+file (``dv/tests/cases/rnd_<seed>.txt``) rather than by its number.
+
 Statistical runs
 ----------------
 
-``make accuracy`` runs the use cases of the requirements through the RTL, and
-``make accuracy-ci`` a fixed subset as part of ``make test``. The chapter
-``doc/accuracy.rst`` gives the channel parameters, the two statistical
-properties and the measured figures.
+``make accuracy`` runs the use cases of the requirements through the RTL and
+measures their targets. The chapter ``doc/accuracy.rst`` gives the channel
+parameters, the two statistical properties and the measured figures.
+
+``make accuracy-ci`` runs a fixed subset of 37 packets of the same
+populations as part of ``make test``. It is a regression and measures no
+target. Every packet must end with the testbench result, without a mismatch
+against the model inside the testbench, and with the result registers equal
+to those of the model driver on the same stimulus (the timestamp taken back
+to a zero ``T0``). The latency limit and the CIR bound are checked per packet.
+The share of packets that meet each use-case rule is printed for information
+only.
 
 Mutation check
 --------------

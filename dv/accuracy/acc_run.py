@@ -159,6 +159,9 @@ def run_packet(job):
             with open(os.path.join(folder, "sim.log")) as log:
                 sim = parse_sim(log.read())
         record.update(first_path(sim, truth))
+        record["rtl_regs"] = {f"{addr:03x}": sim["regs"].get(addr) for addr in MODEL_REGS.values()}
+        record["model_regs"] = {f"{addr:03x}": model["regs"].get(addr) for addr in MODEL_REGS.values()}
+        record["chip0"] = sim["chip0"]
         record["latency"] = sim["latency"]
         record["mismatch"] = sim["mismatch"][:40]
         record["mismatch_count"] = len(sim["mismatch"])
@@ -207,25 +210,16 @@ def judge(record):
     return record.get("engine") == "model" or (record["latency"] is not None and record["latency"] <= LATENCY_MAX)
 
 
-def rare(misses, count, rate):
-    # chance of this many misses or more at the target miss rate
-    return sum(math.comb(count, k) * rate ** k * (1 - rate) ** (count - k) for k in range(misses, count + 1))
-
-
-def target_check(records, kind, target, exact, lines):
+def target_check(records, kind, target, lines):
     group = [r for r in records if r["kind"] == kind]
     if not group:
         return None
     hits = sum(judge(r) for r in group)
     fraction = hits / len(group)
-    if exact:
-        ok = fraction >= target
-        rule = f"at least {100 * target:.0f}%"
-    else:
-        ok = rare(len(group) - hits, len(group), 1 - target) >= 1e-3
-        rule = f"consistent with {100 * target:.0f}% at the 0.1% level"
+    ok = fraction >= target
     lost = sum(not r.get("valid") for r in group)
-    lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), target {rule}: {'PASS' if ok else 'FAIL'}")
+    lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), target at least {100 * target:.0f}%: "
+                 f"{'PASS' if ok else 'FAIL'}")
     lines.append(f"  {lost} of the {len(group)} ended without a result and count as misses")
     return ok
 
@@ -404,20 +398,73 @@ def main(argv=None):
     return summarise(records, args)
 
 
+def register_differences(record):
+    """Result registers of the RTL against the model driver, with the RTL timestamp taken back to t0 zero."""
+    rtl = record.get("rtl_regs") or {}
+    model = record.get("model_regs") or {}
+    out = []
+    for name, addr in MODEL_REGS.items():
+        key = f"{addr:03x}"
+        if model.get(key) is None:
+            out.append(f"{name} missing from the model output")
+            continue
+        if rtl.get(key) is None:
+            out.append(f"{name} not read from the RTL")
+            continue
+        got, expected = rtl[key], model[key]
+        if name in ("RES_TS_LO", "RES_TS_HI") and record.get("chip0") is not None:
+            ts = ((rtl.get(f"{MODEL_REGS['RES_TS_HI']:03x}", 0) & 0xFF) << 32) | rtl.get(f"{MODEL_REGS['RES_TS_LO']:03x}", 0)
+            if rtl.get("100", 0) & 1:
+                ts = (ts - 128 * record["chip0"]) % (1 << 40)
+            got = ts & 0xFFFFFFFF if name == "RES_TS_LO" else ts >> 32
+        if got != expected:
+            out.append(f"{name} expected 0x{expected:08x} got 0x{got:08x}")
+    return out
+
+
+def ci_regression(records, args, lines):
+    """Every subset packet through the RTL against the model on the same input, bit for bit."""
+    failed = []
+    for r in sorted(records, key=lambda r: (r["kind"], r["seed"])):
+        problems = []
+        if "error" in r:
+            problems.append(r["error"])
+        elif r.get("engine", "rtl") == "rtl":
+            if not r.get("tb_result"):
+                problems.append("the testbench ended without a result")
+            problems += [m for m in model_lines(r, args) if any(check in m for check in MODEL_CHECKS)][:4]
+            problems += register_differences(r)
+        if problems:
+            failed.append(r["name"])
+            lines.append(f"differs {r['kind']} case {r['name']} seed {r['seed']}: {'; '.join(problems)}")
+    ok = not failed and bool(records)
+    lines.append(f"regression: {len(records) - len(failed)} of {len(records)} packets match the model bit-exactly "
+                 f"in every result register and CIR word: {'PASS' if ok else 'FAIL'}")
+    for kind in ("ranging", "noise", "early", "latency"):
+        group = [r for r in records if r["kind"] == kind]
+        if group:
+            lines.append(f"  {kind}: {sum(judge(r) for r in group)} of {len(group)} meet the use-case rule, "
+                         f"for information only")
+    lines.append("the accuracy targets are measured by make accuracy, not by this subset")
+    return ok
+
+
 def summarise(records, args):
-    exact = args.suite == "full"
     offsets = max(abs(r["ppm"]) for r in records) if records else 0.0
     engines = {engine: sum(r.get("engine", "rtl") == engine for r in records) for engine in ("rtl", "model")}
     lines = [f"offsets covered: up to {offsets:g} ppm (drawn from +-{args.ppm_max:g} ppm)",
              f"packets: {engines['rtl']} through the RTL testbench, {engines['model']} through the model alone"]
-    checks = [
-        target_check(records, "ranging", RANGING_TARGET, exact, lines),
-        target_check(records, "noise", NO_FP_TARGET, exact, lines),
-        target_check(records, "early", EARLY_TARGET, exact, lines),
-        latency_check(records, lines),
-        cir_property(records, lines),
-        noise_property(records, lines),
-    ]
+    if args.suite == "full":
+        checks = [
+            target_check(records, "ranging", RANGING_TARGET, lines),
+            target_check(records, "noise", NO_FP_TARGET, lines),
+            target_check(records, "early", EARLY_TARGET, lines),
+            latency_check(records, lines),
+            cir_property(records, lines),
+            noise_property(records, lines),
+        ]
+    else:
+        checks = [ci_regression(records, args, lines), latency_check(records, lines), cir_property(records, lines)]
     checks = [c for c in checks if c is not None]
     mismatched = [r for r in records if r.get("mismatch_count")]
     against = sorted(r["name"] for r in mismatched if any(check in line for line in model_lines(r, args)

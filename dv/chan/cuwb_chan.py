@@ -73,6 +73,8 @@ DEFAULTS = {
     "sfd_timeout": 256,
     "decoy_psr": 0,
     "decoy_gap_chips": 0,
+    "code_table": "",
+    "sfd_table": "",
 }
 
 # written only when a case sets one of their fields
@@ -178,6 +180,11 @@ def make_code(length, zeros, rng):
     if zeros:
         code[rng.choice(length, size=zeros, replace=False)] = 0
     return code
+
+
+# tables drawn by the testbench, one character per element
+def parse_table(text):
+    return np.array([{"+": 1, "-": -1, "0": 0}[c] for c in text], dtype=np.int64)
 
 
 def sfd_sidelobe(pattern, lead=64, trail=64):
@@ -375,8 +382,15 @@ def generate(case, seed=None):
         case = dict(case, seed=seed)
     rng = streams(case["seed"])
 
-    code = make_code(case["code_len"], case["code_zeros"], rng["code"])
-    sfd, sfd_score = make_sfd(case["sfd_len"], rng["sfd"])
+    if case["code_table"]:
+        code = parse_table(case["code_table"])
+    else:
+        code = make_code(case["code_len"], case["code_zeros"], rng["code"])
+    if case["sfd_table"]:
+        sfd = parse_table(case["sfd_table"])
+        sfd_score = sfd_sidelobe(sfd)
+    else:
+        sfd, sfd_score = make_sfd(case["sfd_len"], rng["sfd"])
     seg_chips = SEG_UNIT * case["seg_len"]
     polarity = rng["polarity"].integers(0, 2, size=case["seg_count"] * seg_chips // PULSE_SPACING)
     start_chip = int(rng["start"].integers(case["start_chips_min"], case["start_chips_max"] + 1))

@@ -61,29 +61,59 @@ module cuwb_tb;
       $display("RESULT FAIL %s seed %0d checks %0d errors %0d", tc.name, tc.seed, env.sb.checks, env.sb.errors);
   endfunction
 
-  initial begin
-    sys.rst_n = 1'b0;
-    tc = new();
-    if (!$value$plusargs("case=%s", tc.case_file) || !$value$plusargs("stim=%s", tc.stim_dir)) begin
-      $display("RESULT FAIL missing +case= or +stim=");
-      $finish;
-    end
-    if (!$value$plusargs("seed=%d", tc.seed)) tc.seed = 1;
-    if (!$value$plusargs("name=%s", tc.name)) tc.name = tc.case_file;
-    void'($value$plusargs("cir_dump=%s", tc.cir_dump));
-    void'($value$plusargs("reg_dump=%s", tc.reg_dump));
-    if (!tc.load()) begin
-      $display("RESULT FAIL %s seed %0d: stimulus not loaded", tc.name, tc.seed);
-      $finish;
-    end
+  // draw one random packet into a case file and stop
+  function automatic void draw(string path);
+    tb_packet packet = new();
+    int unsigned seed = 1;
 
-    max_cycles = longint'(tc.adc_i0.size()) + 40000 + (2 * longint'(tc.adc_i0.size()) + 40000) * tc.steps.size() +
-                 (tc.reg_check != 0 ? 50000 : 0);
-    void'($value$plusargs("max_cycles=%d", max_cycles));
-    env = new(tc, sys, apb, adc, axis);
-    env.run();
-    report();
-    $finish;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("sts_budget=%d", packet.sts_budget));
+    packet.srandom(seed);
+    if (!packet.randomize()) begin
+      $display("RESULT FAIL draw seed %0d: randomize failed", seed);
+      return;
+    end
+    if (packet.code_ternary && !packet.periodic_ideal()) begin
+      $display("RESULT FAIL draw seed %0d: ternary code of length %0d is not ideal", seed, packet.code_len);
+      return;
+    end
+    if (!packet.write(path, seed)) begin
+      $display("RESULT FAIL draw seed %0d: cannot write %s", seed, path);
+      return;
+    end
+    $display("RESULT PASS draw seed %0d", seed);
+  endfunction
+
+  initial begin
+    string draw_path;
+
+    sys.rst_n = 1'b0;
+    if ($value$plusargs("draw=%s", draw_path)) begin
+      draw(draw_path);
+      $finish;
+    end else begin
+      tc = new();
+      if (!$value$plusargs("case=%s", tc.case_file) || !$value$plusargs("stim=%s", tc.stim_dir)) begin
+        $display("RESULT FAIL missing +case= or +stim=");
+        $finish;
+      end
+      if (!$value$plusargs("seed=%d", tc.seed)) tc.seed = 1;
+      if (!$value$plusargs("name=%s", tc.name)) tc.name = tc.case_file;
+      void'($value$plusargs("cir_dump=%s", tc.cir_dump));
+      void'($value$plusargs("reg_dump=%s", tc.reg_dump));
+      if (!tc.load()) begin
+        $display("RESULT FAIL %s seed %0d: stimulus not loaded", tc.name, tc.seed);
+        $finish;
+      end
+
+      max_cycles = longint'(tc.adc_i0.size()) + 40000 + (2 * longint'(tc.adc_i0.size()) + 40000) * tc.steps.size() +
+                   (tc.reg_check != 0 ? 50000 : 0);
+      void'($value$plusargs("max_cycles=%d", max_cycles));
+      env = new(tc, sys, apb, adc, axis);
+      env.run();
+      report();
+      $finish;
+    end
   end
 
   // watchdog

@@ -212,6 +212,8 @@ package cuwb_tb_pkg;
     int reg_check = 0;
     int expect_no_fp = 0;
     int expect_inconsistent = 0;
+    int random = 0;
+    int apb_idle_max = 0;
     string steps[$];
     string cir_dump = "";
     string reg_dump = "";
@@ -257,6 +259,8 @@ package cuwb_tb_pkg;
         if (key == "reg_check") reg_check = value.atoi();
         if (key == "expect_no_fp") expect_no_fp = value.atoi();
         if (key == "expect_inconsistent") expect_inconsistent = value.atoi();
+        if (key == "random") random = value.atoi();
+        if (key == "apb_idle_max") apb_idle_max = value.atoi();
         if (key == "steps") split(value, ",", steps);
       end
       $fclose(fd);
@@ -381,6 +385,8 @@ package cuwb_tb_pkg;
   endclass
 
   `include "cuwb_tb_model.svh"
+  `include "cuwb_tb_packet.svh"
+  `include "cuwb_tb_cov.svh"
 
   class apb_driver;
     virtual cuwb_apb_if vif;
@@ -389,6 +395,10 @@ package cuwb_tb_pkg;
     int wait_limit = 64;
     longint last_setup;
     int last_waited;
+    bit last_err;
+    int idle_max;
+    bit timed;
+    tb_random rng;
 
     function new(virtual cuwb_apb_if vif, virtual cuwb_sys_if sys, tb_scoreboard sb);
       this.vif = vif;
@@ -413,6 +423,9 @@ package cuwb_tb_pkg;
                   input logic [3:0] strobe = 4'hF);
       int waited;
 
+      // idle cycles between accesses, never ahead of a timed one
+      if (idle_max > 0 && !timed) repeat (rng.range(0, idle_max)) @(posedge vif.clk);
+
       last_setup = sys.cycle + 1;
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
@@ -433,6 +446,7 @@ package cuwb_tb_pkg;
       rdata = vif.prdata;
       err = vif.pslverr;
       last_waited = waited;
+      last_err = err;
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
     endtask
@@ -453,7 +467,9 @@ package cuwb_tb_pkg;
         return;
       end
       while (sys.cycle + 1 < setup) @(posedge vif.clk);
+      timed = 1;
       write(addr, data);
+      timed = 0;
     endtask
 
     task read(logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
@@ -710,6 +726,7 @@ package cuwb_tb_pkg;
     sts_monitor sts_mon;
     irq_monitor irq_mon;
     cuwb_ref model;
+    tb_coverage cov;
 
     // packet timeline from the model, in cycles after cycle A
     longint confirm_at = -1;
@@ -732,6 +749,9 @@ package cuwb_tb_pkg;
       sts_mon = new(axis_vif, sys, tc, sb, sts);
       irq_mon = new(apb_vif, adc_vif, sys, sb);
       model = new(tc, sb);
+      cov = new();
+      apb.rng = new(tc.seed ^ 32'hA9B0_1D1E);
+      apb.idle_max = tc.apb_idle_max;
     endfunction
 
     function longint arm_cycle();
@@ -831,6 +851,9 @@ package cuwb_tb_pkg;
       apb.read(REG_CIR_WIN, data, 1);
       sb.check("CIR window data while busy", 0, data);
       sb.check("CIR window read while busy completes without wait state", 1, apb.last_waited);
+      if (apb.last_err) cov.flagged(4);
+      cov.configuration(tc.programmed(REG_PRE_CFG, 32'h047F), tc.programmed(REG_SFD_CFG, 32'h0100_8008),
+                        tc.programmed(REG_STS_CFG, 32'h2000_1000), tc.programmed(REG_STS_GAP, 0));
 
       // only the programmed set changes, so the packet must not see these
       if (tc.write_during_packet != 0)
@@ -866,6 +889,8 @@ package cuwb_tb_pkg;
                events & ~(EV_PRE_CONFIRM | EV_SFD_MATCH | EV_SFD_TIMEOUT));
       apb.read(REG_STATUS, status);
       sb.check("STATUS BUSY, PHASE and RESULT_VALID after the error", 0, status & 32'h4F);
+      if (tc.first_packet == "underrun") cov.ended(END_UNDERRUN);
+      if (tc.first_packet == "rx_timeout") cov.ended(END_RX_TIMEOUT);
       apb.write(REG_EVENTS, EV_ALL);
 
       // the feed drains while the key unit holds back
@@ -937,9 +962,11 @@ package cuwb_tb_pkg;
 
     task compare_results(output logic [63:0] res_ts, output logic [31:0] res_flags);
       logic [31:0] data;
+      int unsigned values[16];
 
       for (int addr = REG_RES_FLAGS; addr <= REG_RES_LAST; addr += 4) begin
         apb.read(12'(addr), data);
+        values[(addr - REG_RES_FLAGS) / 4] = data;
         sb.check($sformatf("result register 0x%03h", addr), model.reg_value(addr), data);
         $display("INFO case %s register 0x%03h = 0x%08h", tc.name, addr, data);
         if (addr == REG_RES_FLAGS) res_flags = data;
@@ -950,6 +977,48 @@ package cuwb_tb_pkg;
       sb.check("CNT_FALSE_DET", model.reg_value(REG_CNT_FALSE_DET), data);
       apb.read(REG_CNT_SFD_TO, data);
       sb.check("CNT_SFD_TO", model.reg_value(REG_CNT_SFD_TO), data);
+      cov.result(values);
+      if (data != 0) cov.flagged(2);
+    endtask
+
+    // packet end and model-side interferer detection for the cover points
+    function void cover_outcome(logic [31:0] events, logic [31:0] res_flags);
+      if ((events & EV_SFD_TIMEOUT) != 0) cov.flagged(2);
+      if (model.interferer_detected()) cov.flagged(3);
+      if ((events & EV_RX_TIMEOUT) != 0) cov.ended(END_RX_TIMEOUT);
+      else if ((events & EV_ADC_GAP) != 0) cov.ended(END_ADC_GAP);
+      else if ((events & EV_DONE) != 0) cov.ended(res_flags[RES_NO_FP] ? END_NO_FP : END_RESULT);
+    endfunction
+
+    // A random packet may end in any way, so the model decides the events,
+    // the status and whether there is a CIR to compare.
+    task random_end();
+      logic [31:0] events;
+      logic [31:0] status;
+      logic [63:0] res_ts;
+      logic [31:0] res_flags;
+      int unsigned words[4][];
+
+      apb.read(REG_EVENTS, events);
+      apb.read(REG_STATUS, status);
+      model.evaluate(t0());
+      if (!model.ok) return;
+      sb.check("EVENTS against the model", model.events(), events);
+      sb.check("STATUS BUSY, PHASE and RESULT_VALID", model.reg_value(REG_STATUS) & 32'h4F, status & 32'h4F);
+      compare_results(res_ts, res_flags);
+      if ((events & EV_DONE) != 0) begin
+        sb.check("polarity beats accepted", tc.sts_data.size(), sts_mon.accepted);
+        compare_cir(0, 0, CIR_PRE_TAPS, words[0]);
+        compare_cir(0, 1, CIR_PRE_TAPS, words[0]);
+        sb.check_bit("model knows the STS CIR", 1'b1, model.sts_cir_known());
+        if (model.sts_cir_known())
+          for (int field = 0; field < 4; field++) compare_cir(1, field, CIR_STS_TAPS, words[field]);
+        if (res_flags[RES_VALID] && !res_flags[RES_NO_FP])
+          $display("INFO case %s first path %.3f samples, measured %.3f", tc.name, tc.truth_real("fp_sample"),
+                   real'(longint'(res_ts[39:0]) - (t0() & 40'hFF_FFFF_FFFF)) / 64.0);
+      end
+      cover_outcome(events, res_flags);
+      $display("INFO case %s ended with EVENTS 0x%03h RES_FLAGS 0x%08h", tc.name, events, res_flags);
     endtask
 
     task compare_cir(bit mem, int field, int taps, ref int unsigned words[]);
@@ -1099,7 +1168,9 @@ package cuwb_tb_pkg;
       logic [31:0] status;
       if (phase > 0) begin
         while (sys.cycle + 1 < arm_cycle() + cycle - 3) @(posedge sys.clk);
+        apb.timed = 1;
         apb.read(REG_STATUS, status);
+        apb.timed = 0;
         sb.check("STATUS PHASE ahead of the action", phase, status[3:1]);
       end
     endtask
@@ -1154,6 +1225,7 @@ package cuwb_tb_pkg;
       sb.check("o_irq from DONE, cycles after A", model.scalar(SCALAR_DONE_CYCLE) + 2, irq_mon.irq_cycle - arm_cycle());
       sb.check("polarity beats accepted", beats, sts_mon.accepted);
       compare_results(res_ts, res_flags);
+      cover_outcome(events, res_flags);
     endtask
 
     // An abort request in the given cycle. The model runs the same packet
@@ -1189,6 +1261,7 @@ package cuwb_tb_pkg;
       sb.check("STATUS DRAIN", draining, status[STATUS_DRAIN]);
       compare_results(res_ts, res_flags);
       sb.check_bit("o_agc_hold low after the abort", 1'b0, adc.vif.agc_hold);
+      if (phase > 0 && (events & EV_ABORTED) != 0) cov.ended(packet_end_e'(END_ABORT_ACQ + phase - 1));
 
       if (recovery == "flush") begin
         key_unit_reset();
@@ -1214,6 +1287,7 @@ package cuwb_tb_pkg;
       reach(cycle, phase);
       while (sys.cycle + 1 < arm_cycle() + cycle) @(posedge sys.clk);
       reset(4, 1);
+      if (phase > 0) cov.ended(packet_end_e'(END_RESET_ACQ + phase - 1));
 
       apb.read(REG_ID, data);
       sb.check("ID in the first cycle after reset", ID_VALUE, data);
@@ -1275,6 +1349,7 @@ package cuwb_tb_pkg;
       // a late TLAST completes the packet
       if (action == "tlastlate") begin
         finish_packet(EV_LENGTH, 0, tc.sts_data.size() + value);
+        cov.ended(END_TLAST_LATE);
         sts.tlast_beat = -1;
         end_of_step();
         return;
@@ -1301,6 +1376,12 @@ package cuwb_tb_pkg;
       sb.check("STATUS BUSY, PHASE and RESULT_VALID", 0, status & 32'h4F);
       sb.check("STATUS DRAIN", draining, status[STATUS_DRAIN]);
       apb.write(REG_EVENTS, EV_ALL);
+      case (action)
+        "tlastearly": cov.ended(END_TLAST_EARLY);
+        "underrun": cov.ended(END_UNDERRUN);
+        "rxtimeout": cov.ended(END_RX_TIMEOUT);
+        default: cov.ended(END_ADC_GAP);
+      endcase
 
       if (action == "tlastearly") begin
         sts.tlast_beat = -1;
@@ -1712,6 +1793,10 @@ package cuwb_tb_pkg;
       after_reset();
       if (tc.reg_check != 0) register_checks();
       if (tc.steps.size() > 0) timeline();
+      if (tc.random != 0 && tc.steps.size() > 0 && (confirm_at < 0 || match_at < 0 || done_at < 0)) begin
+        $display("INFO case %s steps left out, the model finds no result for this packet", tc.name);
+        tc.steps.delete();
+      end
       foreach (tc.steps[i]) run_step(tc.steps[i]);
       program_and_start(1);
       if (tc.first_packet != "") error_packet();
@@ -1726,6 +1811,10 @@ package cuwb_tb_pkg;
       end
 
       wait_packet_end();
+      if (tc.random != 0) begin
+        random_end();
+        return;
+      end
       check_end_of_packet(events);
 
       model.evaluate(128 * adc.chip0_cycle);
@@ -1740,6 +1829,7 @@ package cuwb_tb_pkg;
         dump_sts_cir(sts_words);
       end
       if ((events & EV_DONE) != 0) compare_truth(res_ts, res_flags);
+      cover_outcome(events, res_flags);
 
       // counters clear on any write, even without strobes
       apb.write(REG_CNT_FALSE_DET, 32'hFFFF_FFFF, 0, 4'b0000);

@@ -5,22 +5,32 @@ TB_BIN := $(TB_OBJ)/Vcuwb_tb
 TB_RUN := $(TB_BUILD)/run
 TB_PYTHON ?= python3
 TB_JOBS ?= 2
+TB_EXTRA_VFLAGS ?=
 
 TB_RTL_F ?= rtl/cuwb.f
 TB_SRC := dv/tb/cuwb_tb_if.sv dv/tb/cuwb_tb_pkg.sv dv/tb/cuwb_tb.sv
-TB_DEPS := $(addprefix $(TB_ROOT)/,$(TB_SRC) dv/tb/cuwb_tb_model.svh $(TB_RTL_F)) \
+TB_DEPS := $(addprefix $(TB_ROOT)/,$(TB_SRC) $(TB_RTL_F)) $(wildcard $(TB_ROOT)/dv/tb/*.svh) \
   $(wildcard $(addprefix $(TB_ROOT)/,$(shell cd $(TB_ROOT) && cat $(TB_RTL_F) rtl/*/*.f 2>/dev/null | grep '\.sv$$')))
 TB_MODEL_SRC := $(filter-out %main.cpp,$(wildcard $(TB_ROOT)/dv/model/*.cpp))
 # failing cases listed in the known issues of README.md, one per line as: - Test case `name`: reason
 TB_KNOWN := $(shell sed -n 's/^- Test case `\([A-Za-z0-9_]*\)`.*/\1/p' $(TB_ROOT)/README.md 2>/dev/null)
 TB_CASES := $(sort $(wildcard $(TB_ROOT)/dv/tests/cases/*.txt))
 TB_NAMES := $(basename $(notdir $(TB_CASES)))
-TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix /result,$(TB_NAMES)))
+
+# Random packets are drawn by the packet class from consecutive seeds. CI
+# runs the default count, and a larger count or another first seed runs more
+# outside CI (make test-top TB_RAND_COUNT=500 TB_RAND_FIRST=1000).
+TB_RAND_COUNT ?= 24
+TB_RAND_FIRST ?= 1
+TB_RAND_BUDGET ?= 64
+TB_RAND_SEEDS := $(shell seq $(TB_RAND_FIRST) $$(( $(TB_RAND_FIRST) + $(TB_RAND_COUNT) - 1 )))
+TB_RAND_NAMES := $(addprefix rand_,$(TB_RAND_SEEDS))
+TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix /result,$(TB_NAMES) $(TB_RAND_NAMES)))
 
 # the register header is checked against the map and against the reset
 # values and write masks that this case reads back
 TB_REGS_CASE := los_l31_d4_registers
-TB_CHECKS := $(TB_NAMES) regs_check
+TB_CHECKS := $(TB_NAMES) $(TB_RAND_NAMES) regs_check
 
 # Lint and style warnings are waived here because make lint owns them, and
 # SYMRSVDWORD only reports that Verilator renames the ctrl_t field abort. The
@@ -29,7 +39,7 @@ TB_CHECKS := $(TB_NAMES) regs_check
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --build-jobs $(TB_JOBS) \
   --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
   --top-module cuwb_tb -Idv/tb -Mdir $(TB_OBJ) -o Vcuwb_tb \
-  -CFLAGS "-O2 -I$(TB_ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+  -CFLAGS "-O2 -I$(TB_ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
 
 .PHONY: tb-build test-top tb-force
 
@@ -51,7 +61,8 @@ $(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
 	  echo "FAIL $* seed $$seed: channel model failed" > $@; \
 	else \
 	  $(TB_BIN) +case=$< +stim=$(TB_RUN)/$*/stim +name=$* +seed=$$seed +reg_dump=$(TB_RUN)/$*/regs_dump.txt \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 > $(TB_RUN)/$*/sim.log 2>&1 || true; \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$(TB_RUN)/$*/coverage.dat \
+	    > $(TB_RUN)/$*/sim.log 2>&1 || true; \
 	  if grep -q '^RESULT PASS' $(TB_RUN)/$*/sim.log; then \
 	    grep '^RESULT' $(TB_RUN)/$*/sim.log | sed 's/^RESULT //' > $@; \
 	  else \
@@ -61,6 +72,33 @@ $(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
 	fi; \
 	cat $@; \
 	grep -m 12 -E '^(MISMATCH|ERROR|%Error|%Fatal)' $(TB_RUN)/$*/sim.log 2>/dev/null || true
+
+# The solver behind randomize() is z3, so a run without it fails.
+$(TB_RUN)/rand_%/result: tb-force
+	@rm -rf $(TB_RUN)/rand_$* && mkdir -p $(TB_RUN)/rand_$*
+	@dir=$(TB_RUN)/rand_$*; \
+	if [ ! -x $(TB_BIN) ]; then \
+	  echo "FAIL rand_$* draw $*: testbench not built" > $@; \
+	elif ! command -v z3 > /dev/null; then \
+	  echo "FAIL rand_$* draw $*: constraint solver z3 not found" > $@; \
+	elif ! $(TB_BIN) +draw=$$dir/case.txt +seed=$* +sts_budget=$(TB_RAND_BUDGET) \
+	    +verilator+coverage+file+$$dir/draw.dat > $$dir/draw.log 2>&1 \
+	    || ! grep -q '^RESULT PASS' $$dir/draw.log; then \
+	  { grep '^RESULT FAIL' $$dir/draw.log | sed 's/^RESULT //' | grep . || echo "FAIL rand_$* draw $*: no packet drawn"; } > $@; \
+	else \
+	  seed=$$(awk '$$1 == "seed" { print $$2 }' $$dir/case.txt); \
+	  if ! $(TB_PYTHON) $(TB_ROOT)/dv/chan/cuwb_chan.py $$dir/case.txt $$dir/stim > $$dir/chan.log 2>&1; then \
+	    echo "FAIL rand_$* draw $*: channel model failed" > $@; \
+	  else \
+	    $(TB_BIN) +case=$$dir/case.txt +stim=$$dir/stim +name=rand_$* +seed=$$seed \
+	      +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$dir/coverage.dat \
+	      > $$dir/sim.log 2>&1 || true; \
+	    { grep '^RESULT' $$dir/sim.log | sed 's/^RESULT //' | grep . \
+	      || echo "FAIL rand_$* draw $*: simulation ended without a result"; } > $@; \
+	  fi; \
+	fi; \
+	cat $@; \
+	grep -m 12 -E '^(MISMATCH|ERROR|%Error|%Fatal)' $$dir/sim.log 2>/dev/null || true
 
 $(TB_RUN)/regs_check/result: $(TB_RUN)/$(TB_REGS_CASE)/result
 	@mkdir -p $(TB_RUN)/regs_check
