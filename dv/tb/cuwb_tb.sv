@@ -69,6 +69,7 @@ module cuwb_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("sts_budget=%d", packet.sts_budget));
     packet.srandom(seed);
+    packet.draw_seed = seed;
     if (!packet.randomize()) begin
       $display("RESULT FAIL draw seed %0d: randomize failed", seed);
       return;

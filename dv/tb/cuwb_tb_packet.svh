@@ -102,14 +102,56 @@ class tb_packet;
   rand int unsigned action_beat;
   rand bit action_flush;
 
-  // weights, since the solver leans towards the ends of a range
-  rand int unsigned pick_code;
-  rand int unsigned pick_extreme;
-  rand int unsigned pick_size;
-  rand int unsigned pick_gap;
-  rand int unsigned pick_snr;
-  rand int unsigned pick_action;
-  rand int unsigned pick_interferer;
+  // Weights are drawn ahead of the solver, because the solver's own
+  // choices lean hard towards a few corners of the allowed space.
+  int unsigned draw_seed = 1;
+  int unsigned pick_code;
+  int unsigned pick_extreme;
+  int unsigned pick_size;
+  int unsigned pick_gap;
+  int unsigned pick_snr;
+  int unsigned pick_action;
+  int unsigned pick_interferer;
+  int hint_action;
+  int hint_action_beat;
+  int hint_action_flush;
+  int hint_adc_peak;
+  int hint_apb_idle_max;
+  int hint_blank_hold;
+  int hint_channel;
+  int hint_code_len;
+  int hint_code_negate;
+  int hint_code_shift;
+  int hint_code_step;
+  int hint_cons_pow;
+  int hint_cons_taps;
+  int hint_cw_db;
+  int hint_cw_freq_khz;
+  int hint_dc_shift;
+  int hint_det_factor;
+  int hint_fp_below_db;
+  int hint_gap;
+  int hint_lag_tol;
+  int hint_noise_factor;
+  int hint_peak_frac;
+  int hint_point;
+  int hint_point_offset;
+  int hint_point_segment;
+  int hint_psr;
+  int hint_quantile;
+  int hint_rel_frac;
+  int hint_run_len;
+  int hint_seg_count;
+  int hint_seg_len;
+  int hint_sfd_len;
+  int hint_sfd_thr;
+  int hint_sfd_timeout;
+  int hint_snr_db;
+  int hint_spread;
+  int hint_sts_offset;
+  int hint_sts_stall_pct;
+  int hint_win_pre;
+  bit [63:0] hint_bits[4];
 
   // filled after randomize
   int code[CODE_MAX];
@@ -133,13 +175,6 @@ class tb_packet;
   }
 
   constraint c_weights {
-    pick_code < 100;
-    pick_extreme < 100;
-    pick_size < 100;
-    pick_gap < 100;
-    pick_snr < 100;
-    pick_action < 100;
-    pick_interferer < 100;
     (pick_code < 75) == code_ternary;
     (pick_snr < 80) -> snr_db >= 8;
     (pick_action < 45) == (action == ACTION_NONE);
@@ -211,6 +246,52 @@ class tb_packet;
     action == ACTION_TLAST_EARLY -> action_beat < 2 * seg_len * seg_count - 1;
     action == ACTION_UNDERRUN -> action_beat < 2 * seg_len * seg_count;
     action == ACTION_TLAST_LATE -> action_beat inside {[1:8]};
+  }
+
+  constraint c_targets {
+    soft code_len == hint_code_len;
+    soft spread == hint_spread;
+    soft code_shift == hint_code_shift;
+    soft code_step == hint_code_step;
+    soft code_negate == hint_code_negate;
+    soft code_signs_low == hint_bits[0];
+    soft code_signs_high == hint_bits[1];
+    soft sfd_signs == hint_bits[2];
+    soft sfd_zeros == hint_bits[3];
+    soft psr == hint_psr;
+    soft sfd_len == hint_sfd_len;
+    soft sfd_thr == hint_sfd_thr;
+    soft sfd_timeout == hint_sfd_timeout;
+    soft det_factor == hint_det_factor;
+    soft lag_tol == hint_lag_tol;
+    soft seg_count == hint_seg_count;
+    soft seg_len == hint_seg_len;
+    soft gap == hint_gap;
+    soft sts_offset == hint_sts_offset;
+    soft win_pre == hint_win_pre;
+    soft dc_shift == hint_dc_shift;
+    soft blank_hold == hint_blank_hold;
+    soft noise_factor == hint_noise_factor;
+    soft peak_frac == hint_peak_frac;
+    soft quantile == hint_quantile;
+    soft run_len == hint_run_len;
+    soft cons_taps == hint_cons_taps;
+    soft cons_pow == hint_cons_pow;
+    soft rel_frac == hint_rel_frac;
+    soft int'(channel) == hint_channel;
+    soft snr_db == hint_snr_db;
+    soft fp_below_db == hint_fp_below_db;
+    soft cw_db == hint_cw_db;
+    soft cw_freq_khz == hint_cw_freq_khz;
+    soft adc_peak == hint_adc_peak;
+    soft sts_stall_pct == hint_sts_stall_pct;
+    soft apb_idle_max == hint_apb_idle_max;
+    soft int'(action) == hint_action;
+    soft int'(point) == hint_point;
+    soft point_offset == hint_point_offset;
+    soft point_segment == hint_point_segment;
+    soft action_beat == hint_action_beat;
+    soft action_flush == hint_action_flush;
   }
 
   function string point_name();
@@ -292,6 +373,73 @@ class tb_packet;
       sfd[i] = sfd_signs[i] ? -1 : 1;
       if (sfd_zeros[i] && sfd_zeros[(i + 17) % 64] && i != sfd_len - 1) sfd[i] = 0;
     end
+  endfunction
+
+  // Soft targets drawn uniformly. The hard constraints still decide, and the
+  // solver moves a target only where it breaks one of them.
+  function void pre_randomize();
+    tb_random picker = new(draw_seed ^ 32'h7C0F_FEE1);
+    int ternary_lengths[4] = '{31, 52, 91, 124};
+    int length;
+
+    pick_code = picker.range(0, 99);
+    pick_extreme = picker.range(0, 99);
+    pick_size = picker.range(0, 99);
+    pick_gap = picker.range(0, 99);
+    pick_snr = picker.range(0, 99);
+    pick_action = picker.range(0, 99);
+    pick_interferer = picker.range(0, 99);
+
+    // keep the weights from contradicting each other
+    if (pick_action >= 45) begin
+      if (pick_extreme < 40 || pick_extreme inside {[48:51]}) pick_extreme = 99;
+      if (pick_code >= 75) pick_code -= 75;
+      if (pick_interferer < 20) pick_interferer += 20;
+    end
+    if (pick_extreme < 24 && pick_code < 75) pick_code += 75;
+    if (pick_extreme inside {[48:51]}) pick_gap = 99;
+
+    length = pick_code < 75 ? ternary_lengths[picker.range(0, 3)] : picker.range(31, 127);
+    hint_code_len = length;
+    hint_spread = picker.range((64 + length - 1) / length, 512 / length);
+    hint_code_shift = picker.range(0, length - 1);
+    hint_code_step = picker.range(1, 126);
+    hint_code_negate = picker.range(0, 1);
+    hint_psr = picker.range(32, 64);
+    hint_sfd_len = picker.range(4, 64);
+    hint_sfd_thr = picker.range(64, 192);
+    hint_sfd_timeout = picker.range(16, 400);
+    hint_det_factor = picker.range(96, 160);
+    hint_lag_tol = picker.range(1, 4);
+    hint_seg_count = picker.range(1, 4);
+    hint_seg_len = picker.range(16, pick_size < 90 ? 64 : 256);
+    hint_gap = 8 * picker.range(0, 2048);
+    hint_sts_offset = picker.range(0, 2048);
+    hint_win_pre = picker.range(0, 96);
+    hint_dc_shift = picker.range(6, 15);
+    hint_blank_hold = picker.range(0, 16);
+    hint_noise_factor = picker.range(64, 160);
+    hint_peak_frac = picker.range(1, 16);
+    hint_quantile = picker.range(8, 56);
+    hint_run_len = picker.range(1, 4);
+    hint_cons_taps = picker.range(2, 16);
+    hint_cons_pow = picker.range(16, 128);
+    hint_rel_frac = picker.range(0, 192);
+    hint_channel = picker.range(0, 1);
+    hint_snr_db = pick_snr < 80 ? picker.range(8, 25) : picker.range(-4, 7);
+    hint_fp_below_db = picker.range(0, 12);
+    hint_cw_db = picker.range(0, 25);
+    hint_cw_freq_khz = picker.range(-200000, 200000);
+    hint_adc_peak = picker.range(64, 192);
+    hint_sts_stall_pct = picker.range(0, 80);
+    hint_apb_idle_max = picker.range(0, 4);
+    hint_action = picker.range(int'(ACTION_ABORT), int'(ACTION_ADC_GAP));
+    hint_point = picker.range(int'(POINT_ACQ), int'(POINT_DONE));
+    hint_point_offset = picker.range(-4, 4);
+    hint_point_segment = picker.range(0, 3);
+    hint_action_beat = picker.range(0, 127);
+    hint_action_flush = picker.range(0, 1);
+    foreach (hint_bits[i]) hint_bits[i] = {picker.next(), picker.next()};
   endfunction
 
   function void post_randomize();
