@@ -145,6 +145,92 @@ to a zero ``T0``). The latency limit and the CIR bound are checked per packet.
 The share of packets that meet each use-case rule is printed for information
 only.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the three unit
+testbenches with ``--coverage-line --coverage-user``, runs every directed
+case, the random packets of seeds 1 to 48 (``COV_RAND_COUNT``) and the unit
+testbenches on their own seeds, and reads the coverage data files with
+``dv/tb/cov_report.py``. Line and branch points of the files in ``rtl/`` are
+summed over instances, so a source line counts as covered when any instance
+executed it. The target fails when lines or branches are below 90%, when a
+case leaves no coverage data, when an exclusion matches nothing, or when a
+cover point is unhit and not listed below. Test failures are reported by
+``make test``, not by this target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Figure
+     - Result
+     - Target
+   * - Lines in ``rtl/``
+     - RESULT_LINES
+     - 90%
+   * - Branches in ``rtl/``
+     - RESULT_BRANCHES
+     - 90%
+   * - Cover points
+     - RESULT_POINTS
+     - all hit or listed
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups of the class ``tb_coverage``
+(``dv/tb/cuwb_tb_cov.svh``). Verilator returns zero from ``get_coverage()``,
+so the report reads every bin from the coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins and their source
+   * - ``cg_config``
+     - shortest and longest ``CODE_LEN`` (31, 127), symbol (64 and 512 chips), ``SEG_LEN`` (16, 256), ``STS_GAP`` (0 and 1,048,568 chips), one and four segments, ``SFD_LEN`` 4 and 64, from the configuration at every START
+   * - ``cg_end``
+     - every packet end: result, no first path, receive timeout, underrun, early and late TLAST, ADC gap, ABORT and reset in each phase. A phase counts only where the testbench read it from ``STATUS.PHASE`` just before the action
+   * - ``cg_first_path``
+     - ``FP_TAP`` 0 and 255 in ``RES_FP``
+   * - ``cg_flag``
+     - INCONSISTENT and NONCOH in ``RES_FLAGS``, an SFD timeout (event or counter), the CIR window read during a packet answered with PSLVERR, and an interferer detected by the model on the same stimulus
+   * - ``cg_blank``
+     - blanked samples in each segment (``RES_BLANK0`` to ``RES_BLANK3``)
+   * - ``cg_aligner``
+     - a drop or an insert as the sign of the net aligner slip in ``RES_GAIN``
+
+The detector of the interferer notch has no port or register, so its bin is
+taken from the model's notch trace of the same packet. The aligner moves are
+not visible per segment at any port, so they are read as the net slip.
+
+Unhit cover points
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Reason
+   * - ``cg_aligner.slip.drop``
+     - The aligner moves only with a sample-clock offset, and packets run at 0 ppm until the carrier loop exists.
+   * - ``cg_aligner.slip.insert``
+     - The aligner moves only with a sample-clock offset, and packets run at 0 ppm until the carrier loop exists.
+
+Coverage exclusions
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - File
+     - Lines
+     - Reason
+
 Mutation check
 --------------
 
@@ -154,7 +240,7 @@ a copy of the RTL and runs the test named in its row (``doc/mutants.rst``).
 Not yet run
 -----------
 
-Coverage collection, SymbiYosys proofs and the gate-level test of the
-synthesized netlist have not been set up. Offsets, the interferer notch in a
+SymbiYosys proofs and the gate-level test of the synthesized netlist have
+not been set up. Offsets, the interferer notch in a
 whole packet, saturation bursts and spoofed packets are not yet part of the
 top-level suite, because the frequency sweep and carrier loop are not built.

@@ -167,12 +167,18 @@ failing.
   shows positive slack before placement, and `cuwb_fe` has the least, 123 ps.
 - No layout (`make pnr`) and no gate-level simulation of the netlist have
   been run.
-- Coverage collection and SymbiYosys proofs are not set up, and there is no
-  `make coverage` or `make formal`.
+- SymbiYosys proofs are not set up, and there is no `make formal`.
 - `.ci/run` took 32 minutes on 8 cores against the 10-minute aim, mostly the
   mutation rows that run the whole top-level suite and the two proofs.
-- The preamble search assumes a code with ideal periodic autocorrelation, as
-  the standard ternary codes have. The testbench uses ±1 m-sequences.
+- The directed top-level cases use ±1 m-sequence codes. Ternary codes with
+  ideal periodic autocorrelation (lengths 31, 52, 91 and 124) reach the block
+  only in the random packets, and no ternary code of length 127 is used.
+- Random packets run at 0 ppm with `NCO_START` 0 (`PPM_MAX` in `tb_packet`),
+  because the frequency sweep and carrier loop are not built. For the same
+  reason the aligner cover points are unhit (`make coverage`).
+- A random packet is drawn by the `z3` solver that Verilator calls, so another
+  solver version can draw another packet from the same seed. A failing seed
+  is therefore kept as a directed case file.
 - Two mutation rows are waived (m13, m14). Both change a reset value that
   the polarity feed overwrites before its first read, so they are equivalent,
   but a whole-unit `eqy` proof did not finish in the time given to it. The
