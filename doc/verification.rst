@@ -56,7 +56,7 @@ Top-level cases
    * - Group
      - Cases
    * - Clean channels
-     - line of sight and multipath, one to four segments with gaps, L and D of 31/4, 31/16, 63/2, 63/8, 127/1, 127/2 and 127/4, SFD lengths 4 to 64, polarity stream stalled up to 80% of cycles
+     - line of sight and multipath, one to four segments with gaps up to the largest ``STS_GAP`` (1,048,568 chips), L and D of 31/4, 31/16, 63/2, 63/8, 127/1, 127/2 and 127/4, SFD lengths 4 to 64, polarity stream stalled up to 80% of cycles
    * - Peak position
      - confirmed peak lag near 0 and near N - 1 with the first path 20 to 30 ns ahead
    * - Resets
@@ -167,13 +167,13 @@ cover point is unhit and not listed below. Test failures are reported by
      - Result
      - Target
    * - Lines in ``rtl/``
-     - RESULT_LINES
+     - 835 of 916 points (91.16%)
      - 90%
    * - Branches in ``rtl/``
-     - RESULT_BRANCHES
+     - 1,012 of 1,034 points (97.87%)
      - 90%
    * - Cover points
-     - RESULT_POINTS
+     - 38 of 40 hit, the two aligner bins listed below
      - all hit or listed
 
 Cover points
@@ -222,6 +222,10 @@ Unhit cover points
 
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~
+
+No line or branch is excluded. The points that were not reached are written
+to ``build/cov/uncovered.txt``. Nine of them are in ``cuwb_fe_align``, which
+does not move at 0 ppm.
 
 .. list-table::
    :header-rows: 1
