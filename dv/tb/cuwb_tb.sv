@@ -107,8 +107,8 @@ module cuwb_tb;
         $finish;
       end
 
-      max_cycles = longint'(tc.adc_i0.size()) + 40000 + (2 * longint'(tc.adc_i0.size()) + 40000) * tc.steps.size() +
-                   (tc.reg_check != 0 ? 50000 : 0);
+      max_cycles = longint'(tc.adc_i0.size()) + 40000 + (2 * longint'(tc.adc_i0.size()) + 40000) *
+                   (tc.steps.size() + (tc.first_packet != "" ? 1 : 0)) + (tc.reg_check != 0 ? 50000 : 0);
       void'($value$plusargs("max_cycles=%d", max_cycles));
       env = new(tc, sys, apb, adc, axis);
       env.run();

@@ -966,7 +966,7 @@ package cuwb_tb_pkg;
 
       for (int addr = REG_RES_FLAGS; addr <= REG_RES_LAST; addr += 4) begin
         apb.read(12'(addr), data);
-        values[(addr - REG_RES_FLAGS) / 4] = data;
+        if ((addr - REG_RES_FLAGS) / 4 < 16) values[(addr - REG_RES_FLAGS) / 4] = data;
         sb.check($sformatf("result register 0x%03h", addr), model.reg_value(addr), data);
         $display("INFO case %s register 0x%03h = 0x%08h", tc.name, addr, data);
         if (addr == REG_RES_FLAGS) res_flags = data;
