@@ -80,7 +80,10 @@ fills the preamble code and the SFD pattern and turns the drawn action into a
 step. The testbench binary run with ``+draw=<file> +seed=<n>`` writes the
 packet as a case file, the channel model renders it, and the testbench runs it
 like a directed case. The constraint solver behind ``randomize()`` is ``z3``,
-and a run without it fails.
+and a run without it fails. Left to itself the solver returns values from a
+few corners of the allowed space, so ``pre_randomize`` draws the weights and
+a soft target for every field from the seed, and the hard constraints move a
+target only where it breaks one of them.
 
 .. list-table::
    :header-rows: 1
