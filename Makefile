@@ -47,6 +47,7 @@ include dv/unit/unit.mk
 include dv/accuracy/accuracy.mk
 include dv/mutants.mk
 include dv/formal/formal.mk
+include dv/tb/coverage.mk
 
 test: tools
 	$(MAKE) test-unit

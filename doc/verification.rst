@@ -28,7 +28,7 @@ with ``N passed, N failed``.
      - Scope
    * - Top level
      - ``make test-top``
-     - ADC, AXI4-Stream and APB agents, scoreboard against the model, the truth and the latency limit. One packet or a sequence of packets per case file in ``dv/tests/cases``.
+     - ADC, AXI4-Stream and APB agents, scoreboard against the model, the truth and the latency limit. One packet or a sequence of packets per case file in ``dv/tests/cases``, and constrained-random packets drawn from fixed seeds.
    * - ``cuwb_acq``
      - ``make test-unit-acq``
      - every block CIR lag with its cycle, detection, confirmation, qualification, block starts, SFD timeout, abort, re-arm and reset in traffic
@@ -56,7 +56,7 @@ Top-level cases
    * - Group
      - Cases
    * - Clean channels
-     - line of sight and multipath, one to four segments with gaps, L and D of 31/4, 31/16, 63/2, 63/8, 127/1, 127/2 and 127/4, SFD lengths 4 to 64, polarity stream stalled up to 80% of cycles
+     - line of sight and multipath, one to four segments with gaps up to the largest ``STS_GAP`` (1,048,568 chips), L and D of 31/4, 31/16, 63/2, 63/8, 127/1, 127/2 and 127/4, SFD lengths 4 to 64, polarity stream stalled up to 80% of cycles
    * - Peak position
      - confirmed peak lag near 0 and near N - 1 with the first path 20 to 30 ns ahead
    * - Resets
@@ -86,13 +86,173 @@ a 4-symbol SFD and an SFD timeout that restarts the sweep. Where the preamble
 meets the limit of the interface specification, the scoreboard also checks
 ``RES_FREQ`` against the channel's offset within the tolerance given there.
 
+Random packets
+--------------
+
+The packet class ``tb_packet`` (``dv/tb/cuwb_tb_packet.svh``) holds, as
+``rand`` fields, everything that firmware, the key unit and the channel can
+vary. One ``randomize()`` call draws a whole packet. ``post_randomize`` then
+fills the preamble code and the SFD pattern and turns the drawn action into a
+step. The testbench binary run with ``+draw=<file> +seed=<n>`` writes the
+packet as a case file, the channel model renders it, and the testbench runs it
+like a directed case. The constraint solver behind ``randomize()`` is ``z3``,
+and a run without it fails. Left to itself the solver returns values from a
+few corners of the allowed space, so ``pre_randomize`` draws the weights and
+a soft target for every field from the seed, and the hard constraints move a
+target only where it breaks one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fields
+     - Range
+   * - ``CODE_LEN``, ``SPREAD``
+     - 31 to 127 elements, ``CODE_LEN * SPREAD`` of 64 to 512 chips
+   * - preamble code
+     - ternary with ideal periodic autocorrelation in three draws of four (lengths 31, 52, 91 and 124), otherwise random ±1
+   * - preamble length, SFD
+     - 32 to 64 symbols, ``SFD_LEN`` 4 to 64 with a random ternary pattern, ``SFD_THR`` 64 to 192, ``SFD_TIMEOUT`` 16 to 400
+   * - STS
+     - 1 to 4 segments of 16 to 256 units of 512 chips, gap of 0 to 1,048,568 chips in steps of 8, ``STS_OFFSET`` 0 to 2,048, ``WIN_PRE`` 0 to 96
+   * - detection and first path
+     - ``DET_FACTOR``, ``LAG_TOL``, ``DC_SHIFT``, ``BLANK_HOLD``, ``NOISE_FACTOR``, ``PEAK_FRAC``, ``QUANTILE``, ``RUN_LEN``, ``CONS_TAPS``, ``CONS_POW`` and ``REL_FRAC`` around their reset values
+   * - channel
+     - line of sight or multipath, SNR of -4 to 25 dB (at least 8 dB in four packets of five), first path up to 12 dB below the peak, a continuous-wave interferer in one packet of five, ADC peak level of 64 to 192 so that the larger pulses clip
+   * - offsets
+     - carrier and sample-clock offset of 0 ppm with ``NCO_START`` 0 (``PPM_MAX`` in the class)
+   * - timing
+     - polarity source stalled in 0 to 80% of cycles, 0 to 4 idle APB cycles between accesses
+   * - action ahead of the checked packet
+     - none, ABORT (with or without FLUSH), reset (with FLUSH before or with START), FLUSH or START while busy, early or late TLAST, underrun, ADC gap, at a phase, a segment or a few cycles around confirmation, match or DONE
+
+The ternary codes are built from perfect sequences. The length-31 code is
+code index 1 of the length-31 ternary codes of IEEE Std 802.15.4-2011, clause
+14.2.5.1 (SHR preamble). The product of perfect sequences of coprime lengths
+is perfect, so 52, 91 and 124 are built from the perfect sequences of length 4
+(``+++-``), 7, 13 and 31. A cyclic shift, a decimation by a unit and a sign
+change are drawn on top. Every drawn ternary code is checked for ideal
+periodic autocorrelation before it is written. The m-sequence codes of the
+directed cases are kept.
+
+The checked packet may end in any way. The model decides the expected events,
+status and result registers, and the CIR memories are compared word for word
+whenever the packet raised DONE. Actions need a packet that the model
+completes, so they are drawn only with an SNR of at least 8 dB and a ternary
+code, and they are left out, with a line in the log, when the model finds no
+result.
+
+``make test-top`` runs the packets of seeds 1 to 24 (``rand_1`` to
+``rand_24``). ``TB_RAND_COUNT`` and ``TB_RAND_FIRST`` select other seeds
+outside CI, for example ``make test-top TB_RAND_COUNT=500 TB_RAND_FIRST=1000``.
+The draw depends on the solver, so a failing seed is kept as a directed case
+file (``dv/tests/cases/rnd_<seed>.txt``) rather than by its number.
+
 Statistical runs
 ----------------
 
-``make accuracy`` runs the use cases of the requirements through the RTL, and
-``make accuracy-ci`` a fixed subset as part of ``make test``. The chapter
-``doc/accuracy.rst`` gives the channel parameters, the two statistical
-properties and the measured figures.
+``make accuracy`` runs the use cases of the requirements through the RTL and
+measures their targets. The chapter ``doc/accuracy.rst`` gives the channel
+parameters, the two statistical properties and the measured figures.
+
+``make accuracy-ci`` runs a fixed subset of 37 packets of the same
+populations as part of ``make test``. It is a regression and measures no
+target. Every packet must end with the testbench result, without a mismatch
+against the model inside the testbench, and with the result registers equal
+to those of the model driver on the same stimulus (the timestamp taken back
+to a zero ``T0``). The latency limit and the CIR bound are checked per packet.
+The share of packets that meet each use-case rule is printed for information
+only.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the three unit
+testbenches with ``--coverage-line --coverage-user``, runs every directed
+case, the random packets of seeds 1 to 48 (``COV_RAND_COUNT``) and the unit
+testbenches on their own seeds, and reads the coverage data files with
+``dv/tb/cov_report.py``. Line and branch points of the files in ``rtl/`` are
+summed over instances, so a source line counts as covered when any instance
+executed it. The target fails when lines or branches are below 90%, when a
+case leaves no coverage data, when an exclusion matches nothing, or when a
+cover point is unhit and not listed below. Test failures are reported by
+``make test``, not by this target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Figure
+     - Result
+     - Target
+   * - Lines in ``rtl/``
+     - 835 of 916 points (91.16%)
+     - 90%
+   * - Branches in ``rtl/``
+     - 1,012 of 1,034 points (97.87%)
+     - 90%
+   * - Cover points
+     - 38 of 40 hit, the two aligner bins listed below
+     - all hit or listed
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups of the class ``tb_coverage``
+(``dv/tb/cuwb_tb_cov.svh``). Verilator returns zero from ``get_coverage()``,
+so the report reads every bin from the coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins and their source
+   * - ``cg_config``
+     - shortest and longest ``CODE_LEN`` (31, 127), symbol (64 and 512 chips), ``SEG_LEN`` (16, 256), ``STS_GAP`` (0 and 1,048,568 chips), one and four segments, ``SFD_LEN`` 4 and 64, from the configuration at every START
+   * - ``cg_end``
+     - every packet end: result, no first path, receive timeout, underrun, early and late TLAST, ADC gap, ABORT and reset in each phase. A phase counts only where the testbench read it from ``STATUS.PHASE`` just before the action
+   * - ``cg_first_path``
+     - ``FP_TAP`` 0 and 255 in ``RES_FP``
+   * - ``cg_flag``
+     - INCONSISTENT and NONCOH in ``RES_FLAGS``, an SFD timeout (event or counter), the CIR window read during a packet answered with PSLVERR, and an interferer detected by the model on the same stimulus
+   * - ``cg_blank``
+     - blanked samples in each segment (``RES_BLANK0`` to ``RES_BLANK3``)
+   * - ``cg_aligner``
+     - a drop or an insert as the sign of the net aligner slip in ``RES_GAIN``
+
+The detector of the interferer notch has no port or register, so its bin is
+taken from the model's notch trace of the same packet. The aligner moves are
+not visible per segment at any port, so they are read as the net slip.
+
+Unhit cover points
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Reason
+   * - ``cg_aligner.slip.drop``
+     - The aligner moves only with a sample-clock offset, and packets run at 0 ppm until the carrier loop exists.
+   * - ``cg_aligner.slip.insert``
+     - The aligner moves only with a sample-clock offset, and packets run at 0 ppm until the carrier loop exists.
+
+Coverage exclusions
+~~~~~~~~~~~~~~~~~~~
+
+No line or branch is excluded. The points that were not reached are written
+to ``build/cov/uncovered.txt``. Nine of them are in ``cuwb_fe_align``, which
+does not move at 0 ppm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - File
+     - Lines
+     - Reason
 
 Mutation check
 --------------
@@ -295,7 +455,7 @@ reset and that ``o_sts_tready`` stays low until the first FLUSH after reset.
 Not yet run
 -----------
 
-Coverage collection and the gate-level test of the synthesized netlist have
+The gate-level test of the synthesized netlist has
 not been set up. Offsets, the interferer notch in a
 whole packet, saturation bursts and spoofed packets are not yet part of the
 top-level suite, because the frequency sweep and carrier loop are not built.
