@@ -181,9 +181,12 @@ failing.
   the standard ternary codes have. The testbench uses ±1 m-sequences.
 - Two mutation rows are waived (m13, m14). Both change a reset value that
   the polarity feed overwrites before its first read, so they are equivalent,
-  but a whole-unit `eqy` proof did not finish in the time given to it. The
-  proof of m02 held only while the acquisition sent no NCO control. Every
-  NCO command now carries a drift, so the row must be run again against the
-  offset cases.
+  but a whole-unit `eqy` proof did not finish in the time given to it.
+- A preamble without an SFD can end in a false SFD match on the noise after
+  it when `SFD_TIMEOUT` is long. In the model, a 64-symbol preamble (L 127,
+  D 4, 26 ppm) followed by noise matched 22 symbols after its end with
+  `SFD_TIMEOUT` 96 at a sample SNR of 0 dB, and 84 symbols after its end
+  with `SFD_TIMEOUT` 200 at a first-path SNR of 15 dB, so the packet that
+  followed was lost. No top-level case covers it yet.
 - `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
   unit testbenches repeat their scoreboard and random-number classes.
