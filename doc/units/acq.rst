@@ -436,8 +436,8 @@ Notation
    ``M >> s < 2048`` and shifts every component right by ``s`` (floor). The
    scaled components lie in -2,048 to 2,047.
 
-   ``angle(x, y)`` is the 14-step CORDIC of the interferer detector in
-   ``doc/units/fe.rst`` (section Interferer detection and notch, Angle),
+   ``angle(x, y)`` is the 14-step CORDIC of the interferer detector of
+   ``cuwb_fe`` (section Interferer detection and notch, Angle),
    applied to ``sc12`` of the single value ``x + jy``. It returns a signed
    16-bit angle, and ``angle(0, 0) = 0``. ``angle(X)`` means
    ``angle(X.re, X.im)``.
