@@ -135,11 +135,17 @@ Each line names the reason. A failing top-level case is listed as
 ``- Test case `name`: reason``, and `make test-top` then reports it without
 failing.
 
-- Use case 1 misses its target at 0 ppm: 83.25% within 0.3 ns against 95%
-  (`make accuracy`). Most misses are late: at 15 dB only one tap of a first
-  path that falls between taps reaches the default threshold, and the
-  two-tap run rule (`RUN_LEN` 2) rejects it. The threshold and run rule are
-  to be revisited, which is one attempt of the two allowed.
+- Use case 1 at 0 ppm reaches 95.10% within 0.3 ns with the tap-pair search
+  (`make accuracy ACC_ENGINE=model`), two packets above the target. The
+  RTL run was not repeated after the change, and most remaining misses lie
+  between 0.3 and 1 ns from noise on the interpolation taps.
+- Use case 2, early energy, misses at 0 ppm: 989 of 1,000 (98.90%,
+  `make accuracy ACC_ENGINE=model`). In the traced misses no preamble pass
+  reached `cuwb_fp` before the SFD match, so the preamble first path fell
+  back to the peak tap.
+- The CIR bound fails in the 0 ppm model run after the acquisition and
+  carrier merges (worst 940 sigma, rms 20.5 sigma), and the cause has not
+  been traced.
 - The frequency sweep, the frequency estimate over the strongest lags, the
   alias check between bins, the carrier loop and the NCO control of
   `cuwb_acq` are not built. The receiver works only when `NCO_START` is
@@ -148,11 +154,9 @@ failing.
   Design review findings 3, 4, 6, 10 and 13 are open for that reason.
 - `RES_FREQ` is captured at confirmation and reads zero. It must be captured
   at the SFD match once the estimate exists.
-- The timestamp's aligner terms are built in `cuwb_fp` but have never been
-  exercised, because the aligner does not move. Their sign in the first-path
-  chapter (mean fraction minus the RMARKER fraction) is the opposite of the
-  architecture plan's wording and has not been checked against a channel
-  with an offset.
+- The timestamp's aligner terms of `cuwb_fp` follow the first-path chapter
+  (RMARKER fraction minus the mean fraction) but have not been exercised in
+  an RTL accuracy run with an offset.
 - The interferer notch has fixed parameters and no register fields, its
   detection is not visible to firmware, and no top-level case has an
   interferer or saturation bursts.
