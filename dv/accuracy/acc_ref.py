@@ -45,10 +45,18 @@ def dc_removed(samples, shift=DC_SHIFT):
     return (one(pairs.real) + 1j * one(pairs.imag)).reshape(-1)
 
 
-def float_sts_cir(samples, polarity, win_base):
+def table_rotation(index):
+    angle = 2 * np.pi * (np.asarray(index, dtype=float) + 0.5) / 1024
+    return (np.round(TABLE_GAIN * np.cos(angle)) - 1j * np.round(TABLE_GAIN * np.sin(angle))) / TABLE_SCALE
+
+
+# the reference takes the table entry the NCO used for every sample, so only quantisation is left
+def float_sts_cir(samples, polarity, win_base, table_index):
     pulses = len(polarity)
     sign = np.where(polarity > 0, 1.0, -1.0)
     y = dc_removed(samples)
+    taken = min(len(y), len(table_index))
+    y = y[:taken] * table_rotation(table_index[:taken])
     starts = win_base + 16 * np.arange(pulses)
     index = starts[:, None] + np.arange(STS_TAPS)[None, :]
     return sign @ y[index]

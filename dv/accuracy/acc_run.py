@@ -91,6 +91,9 @@ def parse_model(text):
         if m:
             out["notch_pair"] = int(m.group(1))
             out["notch_freq"] = int(m.group(2))
+        m = re.search(r"gain_changed \d+ slip (-?\d+)", line)
+        if m:
+            out["slip"] = int(m.group(1))
         m = re.search(r"^fp_tap (\d+) fp_frac (\d+) pre_fp (\d+)", line)
         if m:
             out["fp_tap"] = int(m.group(1)) + int(m.group(2)) / 64
@@ -116,12 +119,16 @@ def first_path(sim, truth):
     return record
 
 
-def cir_check(result, capture, model, case):
+def read_fe(path):
+    fe = np.fromfile(path, dtype="<i2").astype(np.int64).reshape(-1, 3)
+    return fe[:, 0] + 1j * fe[:, 1], fe[:, 2]
+
+
+def cir_check(result, capture, model, case, table_index):
     pulses = acc_chan.sts_pulse_count(case)
     polarity = np.asarray(result["polarity"])
     design = np.array([complex(re_, im_) for re_, im_, _ in model["sts"]])
-    reference = acc_ref.table_gain() * acc_ref.float_sts_cir(capture.signal * capture.scale, polarity,
-                                                             model["win_base"])
+    reference = acc_ref.float_sts_cir(capture.signal * capture.scale, polarity, model["win_base"], table_index)
     error = design - reference
     sigma = acc_ref.cir_error_sigma(pulses)
     parts = np.concatenate([error.real, error.imag])
@@ -136,8 +143,7 @@ def notch_suppression(stim, fe_path, case, truth):
     raw = np.empty(2 * len(adc), dtype=complex)
     raw[0::2] = adc[:, 0] + 1j * adc[:, 1]
     raw[1::2] = adc[:, 2] + 1j * adc[:, 3]
-    fe = np.fromfile(fe_path, dtype="<i2").astype(float).reshape(-1, 2)
-    out = fe[:, 0] + 1j * fe[:, 1]
+    out, _ = read_fe(fe_path)
     lo = 2 * (int(truth["rmarker_chip"]) + case["sts_offset"])
     hi = min(2 * (int(truth["last_sts_chip"]) + 1), len(out))
     k = np.arange(lo, hi)
@@ -157,6 +163,7 @@ def run_packet(job):
     os.makedirs(folder)
     stim = os.path.join(folder, "stim")
     case_path = os.path.join(folder, "case.txt")
+    fe_path = os.path.join(folder, "fe.bin")
     record = {"kind": kind, "name": case["name"], "seed": seed, "ppm": job["ppm"]}
     started = time.time()
 
@@ -170,8 +177,7 @@ def run_packet(job):
         record["noise_rms"] = float(truth["noise_rms"])
 
         command = [job["model"], stim, "--cir", "--trace"]
-        fe_path = os.path.join(folder, "fe.bin")
-        if kind == "cw":
+        if kind in ("cw", "ranging"):
             command += ["--fe", fe_path]
         text = subprocess.run(command, capture_output=True, text=True, timeout=SIM_TIMEOUT_S, check=False).stdout
         model = parse_model(text)
@@ -180,7 +186,6 @@ def run_packet(job):
             record["notch_freq_err_khz"] = (model.get("notch_freq", 0) / 2 ** 24 * 1e6 / acc_ref.TAP_NS
                                             - case["cw_freq_mhz"] * 1e3)
             record.update(notch_suppression(stim, fe_path, final_case, truth))
-            os.remove(fe_path)
 
         # the model run reads the results of the reference model, with t0 zero
         if job["engine"] == "model":
@@ -218,11 +223,17 @@ def run_packet(job):
                 record["tap_power_ratio"] = float(np.mean(powers) / record["noise_mean"])
         if kind == "ranging" and case["seg_count"] == 1 and not job["ppm"] and record["sat_chips"] == 0 \
                 and model["win_base"]:
-            record["cir"] = cir_check(result, capture, model, final_case)
+            # a sample the aligner moved has no counterpart in the reference, so such packets are counted apart
+            if model.get("slip", 0) == 0:
+                record["cir"] = cir_check(result, capture, model, final_case, read_fe(fe_path)[1])
+            else:
+                record["cir_slip"] = model["slip"]
     except Exception as error:  # a packet that cannot run is a failed packet
         record["error"] = f"{type(error).__name__}: {error}"
 
     record["seconds"] = round(time.time() - started, 2)
+    if os.path.exists(fe_path):
+        os.remove(fe_path)
     if not job["keep"]:
         shutil.rmtree(stim, ignore_errors=True)
     return record
@@ -327,9 +338,11 @@ def cir_property(records, lines):
     rms = np.mean([r["cir"]["rms_sigmas"] for r in checked])
     differs = [r["name"] for r in checked if any("STS CIR" in m for m in r["mismatch"])]
     ok = worst <= CIR_SIGMAS and not differs
+    slipped = sum("cir_slip" in r for r in group)
     lines.append(f"cir bound: {len(checked)} of {len(group)} ranging packets, worst {worst:.2f} sigma (bound {CIR_SIGMAS:.0f}), "
                  f"rms {rms:.3f} sigma, sigma {checked[0]['cir']['sigma']:.1f}, "
                  f"design CIR differs from the model in {len(differs)}: {'PASS' if ok else 'FAIL'}")
+    lines.append(f"  left out because the aligner slipped: {slipped}")
     return ok
 
 

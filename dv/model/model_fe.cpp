@@ -227,6 +227,7 @@ void FrontEnd::arm(const Config& config, const std::vector<AdcChip>* adc) {
   cfg_ = config;
   adc_ = adc;
   x.clear();
+  table_index.clear();
   notch.arm(config);
   blank_.clear();
   out_.clear();
@@ -310,6 +311,8 @@ void FrontEnd::take_pair(int64_t m) {
   // derotation and clamp
   x.push_back(derotate(y0r, y0i, phi0));
   x.push_back(derotate(y1r, y1i, phi1));
+  table_index.push_back(uint16_t((phi0 >> 14) & 1023));
+  table_index.push_back(uint16_t((phi1 >> 14) & 1023));
   blank_.push_back(blank ? 1 : 0);
   taken_ = m + 1;
 }

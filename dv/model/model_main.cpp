@@ -37,7 +37,7 @@ void usage() {
                "  --cir    print both CIRs as stored\n"
                "  --check  compare against truth.txt and exit non-zero on a miss\n"
                "  --units  replay the unit entry points on the packet and compare\n"
-               "  --fe     write the front-end samples before the aligner to FILE, int16 re and im\n");
+               "  --fe     write the front-end samples before the aligner to FILE, int16 re, im and table index\n");
 }
 
 void print_results(const Model& m) {
@@ -258,10 +258,11 @@ bool write_fe(const Model& m, const std::string& path) {
   std::FILE* file = std::fopen(path.c_str(), "wb");
   if (!file) return false;
   std::vector<int16_t> samples;
-  samples.reserve(2 * m.fe.x.size());
-  for (const Cplx& x : m.fe.x) {
-    samples.push_back(int16_t(x.re));
-    samples.push_back(int16_t(x.im));
+  samples.reserve(3 * m.fe.x.size());
+  for (size_t k = 0; k < m.fe.x.size(); ++k) {
+    samples.push_back(int16_t(m.fe.x[k].re));
+    samples.push_back(int16_t(m.fe.x[k].im));
+    samples.push_back(int16_t(k < m.fe.table_index.size() ? m.fe.table_index[k] : 0));
   }
   bool written = std::fwrite(samples.data(), sizeof(int16_t), samples.size(), file) == samples.size();
   return std::fclose(file) == 0 && written;

@@ -104,6 +104,7 @@ class FrontEnd {
 
   // trace
   std::vector<Cplx> x;
+  std::vector<uint16_t> table_index;
   Notch notch;
 
  private:
