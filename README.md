@@ -271,3 +271,6 @@ failing.
   offset cases.
 - `scripts/mutants.py` is about 1,100 lines, long for a script, and the three
   unit testbenches repeat their scoreboard and random-number classes.
+- `scripts/mutants.py` is about 1,100 lines, long for a script, and
+  `dv/unit/fp/tb_fp.sv` still repeats the scoreboard, random-number and
+  watchdog code of `dv/unit/common/cuwb_unit_pkg.sv`.
