@@ -329,6 +329,7 @@ module cuwb_fp_eval
   // tap-pair powers, built while the noise floor is found
   cuwb_fp_pair u_pair (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_order   (state_r == ST_RANK),
       .i_add     (state_r == ST_BIN_CMP),
       .i_span    (i_span),

@@ -9,6 +9,7 @@ module cuwb_fp_pair
     localparam int SUM_W   = MANT_W + 2
 ) (
     input  logic                          i_clk,
+    input  logic                          i_rst_n,
     input  logic                          i_order,
     input  logic                          i_add,
     input  logic [  NTAP-1:0][CODE_W-1:0] i_span,
@@ -93,7 +94,7 @@ module cuwb_fp_pair
     end
   endfunction
   property p_pair_covers_taps;
-    @(posedge i_clk) i_add |=> covers(
+    @(posedge i_clk) disable iff (!i_rst_n) i_add |=> covers(
         pair_r, $past(i_span), $past(next)
     );
   endproperty
