@@ -26,7 +26,7 @@ package cuwb_tb_pkg;
   localparam logic [11:0] REG_RES_TS_LO = 12'h104;
   localparam logic [11:0] REG_RES_TS_HI = 12'h108;
   localparam logic [11:0] REG_RES_FREQ = 12'h118;
-  localparam logic [11:0] REG_RES_LAST = 12'h13C;
+  localparam logic [11:0] REG_RES_LAST = 12'h140;
   localparam logic [11:0] REG_CIR_SEL = 12'h200;
   localparam logic [11:0] REG_CIR_WIN = 12'h800;
   localparam logic [11:0] REG_UNMAPPED = 12'h030;
@@ -129,9 +129,10 @@ package cuwb_tb_pkg;
     regs.push_back(reg_spec(12'h058, "STS_GAP", ACCESS_RW, 1, 0, 32'h000F_FFFF));
     regs.push_back(reg_spec(12'h05C, "STS_OFFSET", ACCESS_RW, 1, 0, 32'h000F_FFFF));
     regs.push_back(reg_spec(12'h060, "FE_CFG", ACCESS_RW, 1, 32'h2000_040A, 32'hFFFF_FF0F));
-    regs.push_back(reg_spec(12'h064, "FP_CFG", ACCESS_RW, 1, 32'h0220_0460, 32'h073F_FFFF));
+    regs.push_back(reg_spec(12'h064, "FP_CFG", ACCESS_RW, 1, 32'h0120_04B0, 32'h073F_FFFF));
     regs.push_back(reg_spec(12'h068, "FP_CONS", ACCESS_RW, 1, 32'h0080_4008, 32'h00FF_FFFF));
     regs.push_back(reg_spec(12'h06C, "RX_TIMEOUT", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
+    regs.push_back(reg_spec(12'h070, "NBI_CFG", ACCESS_RW, 1, 32'h0001_6001, 32'h0007_FF01));
     for (int w = 0; w < 8; w++)
       regs.push_back(reg_spec(12'(12'h080 + 4 * w), $sformatf("PRE_CODE%0d", w), ACCESS_RW, 0, 0, 32'hFFFF_FFFF));
     for (int w = 0; w < 4; w++)
@@ -148,6 +149,7 @@ package cuwb_tb_pkg;
       regs.push_back(reg_spec(12'(12'h120 + 4 * s), $sformatf("RES_PHASE%0d", s), ACCESS_RO, 1, 0, 0));
     for (int s = 0; s < 4; s++)
       regs.push_back(reg_spec(12'(12'h130 + 4 * s), $sformatf("RES_BLANK%0d", s), ACCESS_RO, 1, 0, 0));
+    regs.push_back(reg_spec(12'h140, "RES_NBI", ACCESS_RO, 1, 0, 0));
     regs.push_back(reg_spec(12'h200, "CIR_SEL", ACCESS_RW, 1, 0, 32'h0000_003D));
   endfunction
 
@@ -1491,7 +1493,7 @@ package cuwb_tb_pkg;
       int unsigned pre_cfg = tc.programmed(REG_PRE_CFG, 32'h047F);
       int unsigned sfd_cfg = tc.programmed(REG_SFD_CFG, 32'h0100_8008);
       int unsigned sts_cfg = tc.programmed(REG_STS_CFG, 32'h2000_1000);
-      int unsigned fp_cfg = tc.programmed(REG_FP_CFG, 32'h0220_0460);
+      int unsigned fp_cfg = tc.programmed(REG_FP_CFG, 32'h0120_04B0);
       int code_len = int'(pre_cfg & 32'h7F);
       int sfd_len = int'(sfd_cfg & 32'h7F);
       logic [11:0] code_word = 12'(REG_PRE_CODE0 + 4 * ((code_len - 1) / 16));
