@@ -171,8 +171,12 @@ failing.
   been run.
 - Coverage collection and SymbiYosys proofs are not set up, and there is no
   `make coverage` or `make formal`.
-- `.ci/run` took 32 minutes on 8 cores against the 10-minute aim, mostly the
-  mutation rows that run the whole top-level suite and the two proofs.
+- `make mutants MUT_JOBS=4` took 40 minutes on a shared 8-core machine,
+  against the 10-minute aim of `.ci/run`. Each top-level row now runs one
+  case, but every row still builds its own testbench at `-O2`, m02 runs the
+  whole suite and two rows run an `eqy` proof.
+- Mutation row m29 is an error until the testbench lists `NBI_CFG` and
+  `RES_NBI`, because its case `los_l31_d4_registers` fails without the bug.
 - The preamble search assumes a code with ideal periodic autocorrelation, as
   the standard ternary codes have. The testbench uses ±1 m-sequences.
 - Two mutation rows are waived (m13, m14). Both change a reset value that
