@@ -89,7 +89,7 @@ Memories
    * - Fold buffers
      - acq
      - 2 x 1,088 samples x 2 x 13 bits
-     - flops, 64 banks each
+     - register-file wrapper (flops), 64 banks each
    * - Preamble CIR
      - sfd
      - 1,024 taps x 2 x 26 bits

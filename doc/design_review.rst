@@ -4,9 +4,9 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through it. A second set of cases was
 raised against the plan afterwards, and a third (rows 16 to 23) against the
-design of acquisition under offset. Every case below held for the plan, and
-the design carries its fix. The last column names the test or run that
-covers it, or says that it has not landed yet.
+design of acquisition under offset. Every case below held. The fix column
+gives the change the design carries, or the reason why there is none, and
+the last column names the test or run that covers it or says that none does.
 
 .. list-table::
    :header-rows: 1

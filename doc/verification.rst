@@ -455,7 +455,6 @@ reset and that ``o_sts_tready`` stays low until the first FLUSH after reset.
 Not yet run
 -----------
 
-The gate-level test of the synthesized netlist has
-not been set up. Offsets, the interferer notch in a
-whole packet, saturation bursts and spoofed packets are not yet part of the
-top-level suite, because the frequency sweep and carrier loop are not built.
+The gate-level test of the synthesized netlist has not been set up. The
+random packets run at 0 ppm, so offsets reach the block only in the directed
+offset cases, and spoofed packets are run only by ``make accuracy``.
