@@ -5,11 +5,12 @@ FORMAL_TIMEOUT ?= 1800
 SBY ?= sby
 
 FORMAL_UNITS := fe acq sfd sts_feed sts_corr seg_comb fp pkt
-FORMAL_PROOFS := sts_feed_pol sts_corr_lane $(addprefix idle_,$(FORMAL_UNITS))
+FORMAL_PROOFS := sts_feed_pol sts_corr_lane seg_comb_sum $(addprefix idle_,$(FORMAL_UNITS))
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix /result,$(FORMAL_PROOFS)))
 
 FORMAL_SBY_sts_feed_pol := dv/formal/sts_feed_pol.sby
 FORMAL_SBY_sts_corr_lane := dv/formal/sts_corr_lane.sby
+FORMAL_SBY_seg_comb_sum := dv/formal/seg_comb_sum.sby
 $(foreach unit,$(FORMAL_UNITS),$(eval FORMAL_SBY_idle_$(unit) := dv/formal/idle.sby $(unit)))
 
 .PHONY: formal formal-force
