@@ -293,6 +293,11 @@ induction step starts from any state that satisfies the assertions.
      - smtbmc, bitwuzla
      - induction, depth 1
      - proved, 26 s
+   * - ``seg_comb_sum``
+     - ``cuwb_seg_comb_dp``
+     - smtbmc, bitwuzla
+     - k-induction, depth 10
+     - not decided, see below
    * - ``idle_fe``
      - ``cuwb_fe``
      - smtbmc, yices
@@ -335,6 +340,7 @@ induction step starts from any state that satisfies the assertions.
      - proved, 1 s
 
 The times are wall-clock times of one run of ``make formal FORMAL_JOBS=1``.
+The time of ``seg_comb_sum`` is from a run of ``make formal FORMAL_JOBS=2``.
 
 Polarity order
 ~~~~~~~~~~~~~~
@@ -383,12 +389,76 @@ Verilator:
 
 The largest reachable value is 511 x 16,384 = 8,372,224, below 2^23.
 
-The coherent and non-coherent sums of ``cuwb_seg_comb`` have not been
-proved. With four segments at this lane bound and a derotation of unit
-gain, the coherent sum stays below 4 x sqrt(2) x 8,372,224 (about 2^25.5,
-within 27 bits) and the non-coherent sum below 8 x 8,372,224^2 (about
-5.61 x 10^14, within 49 bits). The unit's own assertions (coherent and
-non-coherent no-overflow) check both in simulation only.
+Segment sums
+~~~~~~~~~~~~
+
+The wrapper ``cuwb_fv_seg_comb_sum`` proves that neither the coherent sum
+``A`` (27 bits per part) nor the non-coherent sum ``N`` (49 bits) of
+``cuwb_seg_comb`` wraps when four segments of the longest length are
+combined. The proof runs on ``cuwb_seg_comb_dp``, which holds the products and
+both adders, with the token pipeline rebuilt in the wrapper as the sequencer
+runs it. The combined CIR memory is replaced by one word for a tap chosen
+freely in the first cycle and held. That word is written whenever the tap
+reaches the write stage, and a helper counter holds the number of segments
+summed into it, set to 1 by a copy and raised by 1 by every later add.
+
+Two bounds per segment are used:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Bound
+     - Value
+     - Four segments
+   * - derotated part ``|D|``
+     - 511 x 32,778 = 16,749,558
+     - 66,998,232, below 2^26
+   * - segment power
+     - 2 x 8,372,224^2
+     - 5.608 x 10^14, below 2^49
+
+The first holds because ``|t.re| <= |C.re| |u| + |C.im| |v|``, and the
+rounding shift by 15 then leaves at most 511 x 32,778. The inductive invariant
+for the tracked word is ``|A| <= n x 16,749,558`` on both parts and
+``N <= n x 2 x 8,372,224^2``, with ``n`` the helper count. Besides it, the
+assertions require that every sum reaching the write stage fits, which are
+the checks ``a_coh_no_overflow`` and ``a_nc_no_overflow`` of the unit, so the
+adds before the truncation to 27 and 49 bits lose nothing.
+
+The proof assumes the following on the wrapper inputs:
+
+* both parts of a bank tap are within +-8,372,224 (511 x 16,384), the range
+  that ``sts_corr_lane`` proves for the lane;
+* both parts of the derotation factor ``(u, v)`` are within +-32,778, which
+  follows from the gain bound of ``cuwb_seg_comb_cordic`` given in its unit
+  chapter;
+* the tracked tap is read with no write of it in flight, and every later
+  segment is read after a copy and with at most three segments in the word;
+* the old sum read for any other tap is within three segments
+  (3 x 16,749,558 per part and 3 x 2 x 8,372,224^2), which the invariant
+  gives for the tracked tap and therefore for every tap;
+* no list token enters the pipeline, because those tokens never write the
+  sums.
+
+The checker ``cuwb_sva_seg_comb_sum`` is bound into ``cuwb_seg_comb`` in the
+top-level testbench. It keeps a segment count for every one of the 256 taps
+and asserts the same bounds on every memory write, that a later segment only
+adds to a copied tap, that no tap takes more than four segments, and the
+bank and rotation ranges above. The read order of the tracked tap follows
+from the pass structure, with one read per tap and pass.
+
+The rotation range is not proved formally. Over all 2^15 direction sequences
+of the 15 CORDIC iterations from +-19,898 the largest part is 32,774, so the
+assumed range has a small margin. The induction runs at depth 10, because a
+tap reaches the write stage 6 cycles after its bank read and the operands are
+taken one cycle before that.
+
+The proof has not yet given a result. In the one run of
+``make formal FORMAL_JOBS=2`` the base case passed and the induction step
+had checked depths 10 to 3, but depth 2 was still open after 13 minutes
+because of the multipliers. The checker passes in the top-level case
+``los_l31_d4_ppm_p40_seg4_long`` (four segments of 131,072 chips).
 
 Return to idle
 ~~~~~~~~~~~~~~

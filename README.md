@@ -224,13 +224,16 @@ failing.
 - No layout (`make pnr`) and no gate-level simulation of the netlist have
   been run.
 - Coverage collection is not set up, and there is no `make coverage`.
-- The coherent and non-coherent sums of `cuwb_seg_comb` are not proved free
-  of overflow by `make formal`, because its multipliers and CIR memory were
-  out of reach in the time given. Their no-overflow assertions run in
-  simulation only.
 - The polarity-order proof of `cuwb_sts_feed` covers segments of 1 to 3
   units of 512 chips and one to four segments, to keep the induction small.
   Longer segments are checked in simulation only.
+- The overflow proof of the `cuwb_seg_comb` sums (`seg_comb_sum`) has not
+  closed. Its induction step was still open after 13 minutes, so `make formal`
+  can fail on it at the 30-minute limit. The same bounds are asserted in the
+  top-level testbench.
+- The overflow proof of the `cuwb_seg_comb` sums assumes that the CORDIC
+  derotation factor stays within +-32,778 per part. This is asserted in
+  simulation only, because the CORDIC itself is not part of the proof.
 - The return-to-idle proof of `cuwb_fp` assumes that no CIR pass starts
   after an abort. `cuwb_sfd` is proved to meet this, and `cuwb_seg_comb` is
   checked only in simulation.
