@@ -171,13 +171,12 @@ FpEval FirstPath::evaluate() {
   eval.fp_index = j;
 
   // sub-tap interpolation on the logarithms
-  if (j == 0 || j == length - 1) {
-    eval.pos = 64 * j;
-    return eval;
-  }
-  int64_t la = log_code(span_[j - 1]);
+  // The noise floor stands in for a neighbour outside the span, because a tap
+  // there holds at least noise.
+  int64_t edge = log_code(uint32_t(eval.noise));
+  int64_t la = j == 0 ? edge : log_code(span_[j - 1]);
   int64_t lb = log_code(span_[j]);
-  int64_t lc = log_code(span_[j + 1]);
+  int64_t lc = j == length - 1 ? edge : log_code(span_[j + 1]);
   int64_t q;
   if (la > lb || lc > lb) {
     q = 32;
@@ -186,7 +185,7 @@ FpEval FirstPath::evaluate() {
     int64_t mag = std::llabs(lc - la);
     q = den == 0 ? 0 : (64 * mag + den) / (2 * den);
   }
-  eval.pos = int(lc >= la ? 64 * j + q : 64 * j - q);
+  eval.pos = int(lc >= la ? 64 * j + q : std::max<int64_t>(0, 64 * j - q));
   return eval;
 }
 
