@@ -249,6 +249,16 @@ failing.
 - A random packet is drawn by the `z3` solver that Verilator calls, so another
   solver version can draw another packet from the same seed. A failing seed
   is therefore kept as a directed case file.
+- Coverage collection and SymbiYosys proofs are not set up, and there is no
+  `make coverage` or `make formal`.
+- `make mutants MUT_JOBS=4` took 40 minutes on a shared 8-core machine,
+  against the 10-minute aim of `.ci/run`. Each top-level row now runs one
+  case, but every row still builds its own testbench at `-O2`, m02 runs the
+  whole suite and two rows run an `eqy` proof.
+- Mutation row m29 is an error until the testbench lists `NBI_CFG` and
+  `RES_NBI`, because its case `los_l31_d4_registers` fails without the bug.
+- The preamble search assumes a code with ideal periodic autocorrelation, as
+  the standard ternary codes have. The testbench uses ±1 m-sequences.
 - Two mutation rows are waived (m13, m14). Both change a reset value that
   the polarity feed overwrites before its first read, so they are equivalent,
   but a whole-unit `eqy` proof did not finish in the time given to it. The
