@@ -244,18 +244,26 @@ A parabola through the logarithms of the powers ``a = span[j-1]``,
 it places more first paths within 0.3 ns than a fit on linear powers (see the
 default study in the accuracy runs document).
 
-#. ``La = LG(a)``, ``Lb = LG(b)`` and ``Lc = LG(c)``.
+#. ``La = LG(a)``, ``Lb = LG(b)`` and ``Lc = LG(c)``. At the first tap of
+   the span (``j = 0``) ``La = LG(noise)``, and at the last tap
+   (``j = SL - 1``) ``Lc = LG(noise)``.
 #. If ``La > Lb`` or ``Lc > Lb``, ``q = 32``.
 #. Otherwise ``den = 2*Lb - La - Lc`` and ``mag = |Lc - La|``, so that
    ``mag <= den``, and ``q = floor((64*mag + den) / (2*den))``, between 0
    and 32. When ``den`` is zero, ``q = 0``.
-#. ``pos = 64*j + q`` if ``Lc >= La``, otherwise ``pos = 64*j - q``.
+#. ``pos = 64*j + q`` if ``Lc >= La``, otherwise ``pos = max(0, 64*j - q)``.
 
 ``c`` never exceeds ``b``, and ``a`` exceeds ``b`` only when the truncation of
-a pair lets a run start at ``j`` behind a larger tap. At the first and last
-taps of the span (``j = 0`` or ``j = SL - 1``) the interpolation is skipped
-and ``pos = 64*j``, because the missing neighbour can be the larger one. The
-STS first path is ``fp_tap = floor(pos / 64)`` and ``fp_frac = pos mod 64``,
+a pair lets a run start at ``j`` behind a larger tap.
+
+A tap outside the window holds at least noise, so the noise floor stands in
+for the missing neighbour at the edges of the span. It bounds that neighbour
+from below, and a strong path on an edge tap is therefore moved towards the
+inside of the window by at most half a tap. The limit at zero takes effect
+only when ``j = 0`` and ``Lc < LG(noise)``. In the STS pass ``SL`` is 256,
+so the edges are taps 0 and 255 and ``pos`` never exceeds ``64*255 + 32``.
+
+The STS first path is ``fp_tap = floor(pos / 64)`` and ``fp_frac = pos mod 64``,
 so that its position is ``fp_tap + fp_frac / 64`` taps (1/64 tap is
 15.65 ps).
 
