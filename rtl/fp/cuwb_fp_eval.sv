@@ -122,7 +122,8 @@ module cuwb_fp_eval
   logic        [  CODE_W-1:0]             right_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  CODE_W-1:0]             mid_r;
-  logic                                   edge_r;
+  logic                                   first_r;
+  logic                                   last_r;
   logic        [    LG_W-1:0]             lg_left;
   logic        [    LG_W-1:0]             lg_right;
   logic        [    LG_W-1:0]             left_lg_r;
@@ -344,12 +345,13 @@ module cuwb_fp_eval
         left_r  <= (fp_idx_r == '0) ? '0 : i_span[fp_idx_r-TAP_W'(1)];
         mid_r   <= i_span[fp_idx_r];
         right_r <= (fp_idx_r == '1) ? '0 : i_span[fp_idx_r+TAP_W'(1)];
-        edge_r  <= fp_idx_r == '0 || SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
+        first_r <= fp_idx_r == '0;
+        last_r  <= SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
       end
       ST_NORM: begin
-        left_lg_r  <= lg_left;
+        left_lg_r  <= first_r ? lg_noise : lg_left;
         mid_lg_r   <= lg_fp;
-        right_lg_r <= lg_right;
+        right_lg_r <= last_r ? lg_noise : lg_right;
       end
       ST_SUMS: begin
         outer_sum_r <= (LG_W + 1)'(left_lg_r) + (LG_W + 1)'(right_lg_r);
@@ -362,7 +364,7 @@ module cuwb_fp_eval
         rising_r <= !slope_r[LG_W];
       end
       ST_POS: begin
-        if (no_fp || edge_r) begin
+        if (no_fp || (first_r && !rising_r)) begin
           pos_r <= {fp_idx_r, SUBTAP_W'(0)};
         end else if (rising_r) begin
           pos_r <= {fp_idx_r, SUBTAP_W'(0)} + POS_W'(step);
@@ -487,7 +489,7 @@ module cuwb_fp_eval
       end
     end else if (state_r == ST_FRAC_DIV) begin
       div_start = 1'b1;
-      if (!no_fp && !edge_r && !clamp_r && den_r != '0) begin
+      if (!no_fp && !clamp_r && den_r != '0) begin
         div_num = {mag_r, 6'd0} + 19'(den_r[LG_W:0]);
         div_den = {den_r[LG_W:0], 1'b0};
       end
@@ -580,7 +582,7 @@ module cuwb_fp_eval
   endproperty
   property p_den_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_FRAC_DIV && !no_fp && !edge_r && !clamp_r
+      state_r == ST_FRAC_DIV && !no_fp && !clamp_r
       |-> !den_r[LG_W+1] && (LG_W + 1)'(mag_r) <= den_r[LG_W:0];
   endproperty
   property p_noise_in_bin;
