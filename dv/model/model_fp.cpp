@@ -171,12 +171,14 @@ FpEval FirstPath::evaluate() {
   eval.fp_index = j;
 
   // sub-tap interpolation on the logarithms
-  // The noise floor stands in for a neighbour outside the span, because a tap
-  // there holds at least noise.
-  int64_t edge = log_code(uint32_t(eval.noise));
-  int64_t la = j == 0 ? edge : log_code(span_[j - 1]);
+  // A neighbour missing at the span edge is set so that the parabola has the
+  // curvature of the pulse for a path on the tap, which makes den 223 there.
+  const int64_t pulse_curvature = 223;
   int64_t lb = log_code(span_[j]);
-  int64_t lc = j == length - 1 ? edge : log_code(span_[j + 1]);
+  int64_t la = j == 0 ? 0 : log_code(span_[j - 1]);
+  int64_t lc = j == length - 1 ? 0 : log_code(span_[j + 1]);
+  if (j == 0) la = 2 * lb - lc - pulse_curvature;
+  if (j == length - 1) lc = 2 * lb - la - pulse_curvature;
   int64_t q;
   if (la > lb || lc > lb) {
     q = 32;
