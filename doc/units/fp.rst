@@ -245,8 +245,9 @@ it places more first paths within 0.3 ns than a fit on linear powers (see the
 default study in the accuracy runs document).
 
 #. ``La = LG(a)``, ``Lb = LG(b)`` and ``Lc = LG(c)``. At the first tap of
-   the span (``j = 0``) ``La = LG(noise)``, and at the last tap
-   (``j = SL - 1``) ``Lc = LG(noise)``.
+   the span (``j = 0``) ``La = 2*Lb - Lc - 223`` instead, and at the last
+   tap (``j = SL - 1``) ``Lc = 2*Lb - La - 223``. These values are signed
+   and can be negative.
 #. If ``La > Lb`` or ``Lc > Lb``, ``q = 32``.
 #. Otherwise ``den = 2*Lb - La - Lc`` and ``mag = |Lc - La|``, so that
    ``mag <= den``, and ``q = floor((64*mag + den) / (2*den))``, between 0
@@ -256,12 +257,15 @@ default study in the accuracy runs document).
 ``c`` never exceeds ``b``, and ``a`` exceeds ``b`` only when the truncation of
 a pair lets a run start at ``j`` behind a larger tap.
 
-A tap outside the window holds at least noise, so the noise floor stands in
-for the missing neighbour at the edges of the span. It bounds that neighbour
-from below, and a strong path on an edge tap is therefore moved towards the
-inside of the window by at most half a tap. The limit at zero takes effect
-only when ``j = 0`` and ``Lc < LG(noise)``. In the STS pass ``SL`` is 256,
-so the edges are taps 0 and 255 and ``pos`` never exceeds ``64*255 + 32``.
+At an edge tap of the span one neighbour is missing, and the parabola is
+given the curvature of the pulse instead, so that ``den = 223`` there. The
+constant is ``2*Lb - La - Lc`` for a path exactly on a tap, computed from the
+raised-cosine pulse of roll-off 0.8 at two taps per chip (the pulse of the
+accuracy runs document) and rounded. On that pulse the edge estimate is
+within 0.01 tap of the true position for a path up to half a tap inside the
+window. A path ahead of tap 0 yields ``pos = 0``, and a path beyond the last
+tap yields at most half a tap beyond it. In the STS pass ``SL`` is 256, so
+the edges are taps 0 and 255 and ``pos`` never exceeds ``64*255 + 32``.
 
 The STS first path is ``fp_tap = floor(pos / 64)`` and ``fp_frac = pos mod 64``,
 so that its position is ``fp_tap + fp_frac / 64`` taps (1/64 tap is
