@@ -77,6 +77,7 @@ module cuwb_fp_eval
 
   localparam int QUALITY_SCALE = 771;
   localparam int HALF_TAP = 32;
+  localparam int LOBE_DEN = 223;
 
   state_e                                 state_r;
   state_e                                 state_nxt;
@@ -129,8 +130,9 @@ module cuwb_fp_eval
   logic        [    LG_W-1:0]             left_lg_r;
   logic        [    LG_W-1:0]             mid_lg_r;
   logic        [    LG_W-1:0]             right_lg_r;
-  logic        [      LG_W:0]             outer_sum_r;
-  logic signed [      LG_W:0]             slope_r;
+  logic signed [      LG_W:0]             near_r;
+  logic signed [    LG_W+1:0]             outer_sum_r;
+  logic signed [    LG_W+1:0]             slope_r;
   logic                                   clamp_r;
   logic signed [    LG_W+1:0]             den_r;
   logic        [    LG_W-1:0]             mag_r;
@@ -349,19 +351,34 @@ module cuwb_fp_eval
         last_r  <= SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
       end
       ST_NORM: begin
-        left_lg_r  <= first_r ? lg_noise : lg_left;
+        left_lg_r  <= lg_left;
         mid_lg_r   <= lg_fp;
-        right_lg_r <= last_r ? lg_noise : lg_right;
+        right_lg_r <= lg_right;
+        near_r     <= first_r ? $signed({1'b0, lg_right}) - $signed({1'b0, lg_fp})
+                              : $signed({1'b0, lg_fp}) - $signed({1'b0, lg_left});
       end
+
+      // an edge tap takes the curvature of the pulse for its missing neighbour
       ST_SUMS: begin
-        outer_sum_r <= (LG_W + 1)'(left_lg_r) + (LG_W + 1)'(right_lg_r);
-        slope_r     <= $signed({1'b0, right_lg_r}) - $signed({1'b0, left_lg_r});
-        clamp_r     <= left_lg_r > mid_lg_r || right_lg_r > mid_lg_r;
+        if (first_r) begin
+          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
+          slope_r     <= $signed({near_r, 1'b0}) + (LG_W + 2)'(LOBE_DEN);
+          clamp_r     <= near_r < -(LG_W + 1)'(LOBE_DEN) || near_r > 0;
+        end else if (last_r) begin
+          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
+          slope_r     <= $signed({near_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
+          clamp_r     <= near_r < 0 || near_r > (LG_W + 1)'(LOBE_DEN);
+        end else begin
+          outer_sum_r <= (LG_W + 2)'(left_lg_r) + (LG_W + 2)'(right_lg_r);
+          slope_r     <= $signed({2'b0, right_lg_r}) - $signed({2'b0, left_lg_r});
+          clamp_r     <= left_lg_r > mid_lg_r || right_lg_r > mid_lg_r;
+        end
       end
+
       ST_DEN: begin
-        den_r    <= $signed({1'b0, mid_lg_r, 1'b0}) - $signed({1'b0, outer_sum_r});
-        mag_r    <= slope_r[LG_W] ? LG_W'(-slope_r) : slope_r[LG_W-1:0];
-        rising_r <= !slope_r[LG_W];
+        den_r    <= $signed({1'b0, mid_lg_r, 1'b0}) - outer_sum_r;
+        mag_r    <= slope_r[LG_W+1] ? LG_W'(-slope_r) : LG_W'(slope_r);
+        rising_r <= !slope_r[LG_W+1];
       end
       ST_POS: begin
         if (no_fp || (first_r && !rising_r)) begin
