@@ -244,18 +244,30 @@ A parabola through the logarithms of the powers ``a = span[j-1]``,
 it places more first paths within 0.3 ns than a fit on linear powers (see the
 default study in the accuracy runs document).
 
-#. ``La = LG(a)``, ``Lb = LG(b)`` and ``Lc = LG(c)``.
+#. ``La = LG(a)``, ``Lb = LG(b)`` and ``Lc = LG(c)``. At the first tap of
+   the span (``j = 0``) ``La = 2*Lb - Lc - 223`` instead, and at the last
+   tap (``j = SL - 1``) ``Lc = 2*Lb - La - 223``. These values are signed
+   and can be negative.
 #. If ``La > Lb`` or ``Lc > Lb``, ``q = 32``.
 #. Otherwise ``den = 2*Lb - La - Lc`` and ``mag = |Lc - La|``, so that
    ``mag <= den``, and ``q = floor((64*mag + den) / (2*den))``, between 0
    and 32. When ``den`` is zero, ``q = 0``.
-#. ``pos = 64*j + q`` if ``Lc >= La``, otherwise ``pos = 64*j - q``.
+#. ``pos = 64*j + q`` if ``Lc >= La``, otherwise ``pos = max(0, 64*j - q)``.
 
 ``c`` never exceeds ``b``, and ``a`` exceeds ``b`` only when the truncation of
-a pair lets a run start at ``j`` behind a larger tap. At the first and last
-taps of the span (``j = 0`` or ``j = SL - 1``) the interpolation is skipped
-and ``pos = 64*j``, because the missing neighbour can be the larger one. The
-STS first path is ``fp_tap = floor(pos / 64)`` and ``fp_frac = pos mod 64``,
+a pair lets a run start at ``j`` behind a larger tap.
+
+At an edge tap of the span one neighbour is missing, and the parabola is
+given the curvature of the pulse instead, so that ``den = 223`` there. The
+constant is ``2*Lb - La - Lc`` for a path exactly on a tap, computed from the
+raised-cosine pulse of roll-off 0.8 at two taps per chip (the pulse of the
+accuracy runs document) and rounded. On that pulse the edge estimate is
+within 0.01 tap of the true position for a path up to half a tap inside the
+window. A path ahead of tap 0 yields ``pos = 0``, and a path beyond the last
+tap yields at most half a tap beyond it. In the STS pass ``SL`` is 256, so
+the edges are taps 0 and 255 and ``pos`` never exceeds ``64*255 + 32``.
+
+The STS first path is ``fp_tap = floor(pos / 64)`` and ``fp_frac = pos mod 64``,
 so that its position is ``fp_tap + fp_frac / 64`` taps (1/64 tap is
 15.65 ps).
 

@@ -171,13 +171,14 @@ FpEval FirstPath::evaluate() {
   eval.fp_index = j;
 
   // sub-tap interpolation on the logarithms
-  if (j == 0 || j == length - 1) {
-    eval.pos = 64 * j;
-    return eval;
-  }
-  int64_t la = log_code(span_[j - 1]);
+  // A neighbour missing at the span edge is set so that the parabola has the
+  // curvature of the pulse for a path on the tap, which makes den 223 there.
+  const int64_t pulse_curvature = 223;
   int64_t lb = log_code(span_[j]);
-  int64_t lc = log_code(span_[j + 1]);
+  int64_t la = j == 0 ? 0 : log_code(span_[j - 1]);
+  int64_t lc = j == length - 1 ? 0 : log_code(span_[j + 1]);
+  if (j == 0) la = 2 * lb - lc - pulse_curvature;
+  if (j == length - 1) lc = 2 * lb - la - pulse_curvature;
   int64_t q;
   if (la > lb || lc > lb) {
     q = 32;
@@ -186,7 +187,7 @@ FpEval FirstPath::evaluate() {
     int64_t mag = std::llabs(lc - la);
     q = den == 0 ? 0 : (64 * mag + den) / (2 * den);
   }
-  eval.pos = int(lc >= la ? 64 * j + q : 64 * j - q);
+  eval.pos = int(lc >= la ? 64 * j + q : std::max<int64_t>(0, 64 * j - q));
   return eval;
 }
 

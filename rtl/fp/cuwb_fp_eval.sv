@@ -77,6 +77,7 @@ module cuwb_fp_eval
 
   localparam int QUALITY_SCALE = 771;
   localparam int HALF_TAP = 32;
+  localparam int LOBE_DEN = 223;
 
   state_e                                 state_r;
   state_e                                 state_nxt;
@@ -122,14 +123,16 @@ module cuwb_fp_eval
   logic        [  CODE_W-1:0]             right_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  CODE_W-1:0]             mid_r;
-  logic                                   edge_r;
+  logic                                   first_r;
+  logic                                   last_r;
   logic        [    LG_W-1:0]             lg_left;
   logic        [    LG_W-1:0]             lg_right;
   logic        [    LG_W-1:0]             left_lg_r;
   logic        [    LG_W-1:0]             mid_lg_r;
   logic        [    LG_W-1:0]             right_lg_r;
-  logic        [      LG_W:0]             outer_sum_r;
-  logic signed [      LG_W:0]             slope_r;
+  logic signed [      LG_W:0]             near_r;
+  logic signed [    LG_W+1:0]             outer_sum_r;
+  logic signed [    LG_W+1:0]             slope_r;
   logic                                   clamp_r;
   logic signed [    LG_W+1:0]             den_r;
   logic        [    LG_W-1:0]             mag_r;
@@ -344,25 +347,41 @@ module cuwb_fp_eval
         left_r  <= (fp_idx_r == '0) ? '0 : i_span[fp_idx_r-TAP_W'(1)];
         mid_r   <= i_span[fp_idx_r];
         right_r <= (fp_idx_r == '1) ? '0 : i_span[fp_idx_r+TAP_W'(1)];
-        edge_r  <= fp_idx_r == '0 || SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
+        first_r <= fp_idx_r == '0;
+        last_r  <= SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
       end
       ST_NORM: begin
         left_lg_r  <= lg_left;
         mid_lg_r   <= lg_fp;
         right_lg_r <= lg_right;
+        near_r     <= first_r ? $signed({1'b0, lg_right}) - $signed({1'b0, lg_fp})
+                              : $signed({1'b0, lg_fp}) - $signed({1'b0, lg_left});
       end
+
+      // an edge tap takes the curvature of the pulse for its missing neighbour
       ST_SUMS: begin
-        outer_sum_r <= (LG_W + 1)'(left_lg_r) + (LG_W + 1)'(right_lg_r);
-        slope_r     <= $signed({1'b0, right_lg_r}) - $signed({1'b0, left_lg_r});
-        clamp_r     <= left_lg_r > mid_lg_r || right_lg_r > mid_lg_r;
+        if (first_r) begin
+          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
+          slope_r     <= $signed({near_r, 1'b0}) + (LG_W + 2)'(LOBE_DEN);
+          clamp_r     <= near_r < -(LG_W + 1)'(LOBE_DEN) || near_r > 0;
+        end else if (last_r) begin
+          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
+          slope_r     <= $signed({near_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
+          clamp_r     <= near_r < 0 || near_r > (LG_W + 1)'(LOBE_DEN);
+        end else begin
+          outer_sum_r <= (LG_W + 2)'(left_lg_r) + (LG_W + 2)'(right_lg_r);
+          slope_r     <= $signed({2'b0, right_lg_r}) - $signed({2'b0, left_lg_r});
+          clamp_r     <= left_lg_r > mid_lg_r || right_lg_r > mid_lg_r;
+        end
       end
+
       ST_DEN: begin
-        den_r    <= $signed({1'b0, mid_lg_r, 1'b0}) - $signed({1'b0, outer_sum_r});
-        mag_r    <= slope_r[LG_W] ? LG_W'(-slope_r) : slope_r[LG_W-1:0];
-        rising_r <= !slope_r[LG_W];
+        den_r    <= $signed({1'b0, mid_lg_r, 1'b0}) - outer_sum_r;
+        mag_r    <= slope_r[LG_W+1] ? LG_W'(-slope_r) : LG_W'(slope_r);
+        rising_r <= !slope_r[LG_W+1];
       end
       ST_POS: begin
-        if (no_fp || edge_r) begin
+        if (no_fp || (first_r && !rising_r)) begin
           pos_r <= {fp_idx_r, SUBTAP_W'(0)};
         end else if (rising_r) begin
           pos_r <= {fp_idx_r, SUBTAP_W'(0)} + POS_W'(step);
@@ -487,7 +506,7 @@ module cuwb_fp_eval
       end
     end else if (state_r == ST_FRAC_DIV) begin
       div_start = 1'b1;
-      if (!no_fp && !edge_r && !clamp_r && den_r != '0) begin
+      if (!no_fp && !clamp_r && den_r != '0) begin
         div_num = {mag_r, 6'd0} + 19'(den_r[LG_W:0]);
         div_den = {den_r[LG_W:0], 1'b0};
       end
@@ -580,7 +599,7 @@ module cuwb_fp_eval
   endproperty
   property p_den_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_FRAC_DIV && !no_fp && !edge_r && !clamp_r
+      state_r == ST_FRAC_DIV && !no_fp && !clamp_r
       |-> !den_r[LG_W+1] && (LG_W + 1)'(mag_r) <= den_r[LG_W:0];
   endproperty
   property p_noise_in_bin;
