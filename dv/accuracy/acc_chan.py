@@ -44,6 +44,10 @@ RANGING = {
     "adc_peak": 96.0,
 }
 
+# frequency search when offsets are drawn, from the preamble limit at 40 ppm
+SWEEP_PPM_MAX = 40.0
+SWEEP_PSR = chan.FREQ_PSR_SWEEP
+
 # early path ahead of the true first path, in ns and dB below the strongest path
 EARLY_ADVANCE_NS = (10.0, 25.0)
 EARLY_BELOW_DB = (0.0, 6.0)
@@ -56,9 +60,29 @@ LATENCY = [
 ]
 
 
-def packet_case(kind, seed, ppm=0.0, index=0):
+def ppm_to_increment(ppm):
+    return ppm * 1e-6 * chan.CARRIER_HZ / (2 * chan.CHIP_RATE) * 2 ** 24
+
+
+def sweep_settings(case, ppm_max):
+    if ppm_max > SWEEP_PPM_MAX:
+        raise ValueError(f"no preamble limit is specified beyond {SWEEP_PPM_MAX:g} ppm")
+    block_chips = 8 * case["code_len"] * case["spread"]
+    step = 2 ** 23 // block_chips
+    half_bins = math.ceil(ppm_to_increment(ppm_max) / step - 0.5)
+    psr = SWEEP_PSR
+
+    # The timeout counts symbols from confirmation, which never comes before
+    # the preamble starts, so the preamble and SFD together bound the wait.
+    return {"psr": psr, "bin_count": 2 * half_bins, "bin_step": step, "nco_start": 0,
+            "sfd_timeout": psr + case["sfd_len"]}
+
+
+def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):
     case = dict(chan.DEFAULTS, **RANGING)
     case.update(name=f"{kind}_{seed}", seed=seed, ppm=ppm)
+    if ppm_max:
+        case.update(sweep_settings(case, ppm_max))
     if kind == "latency":
         spec = LATENCY[index]
         case.update(name=spec["name"], win_pre=spec["win_pre"], seg_count=spec["seg_count"],

@@ -77,6 +77,10 @@ def parse_model(text):
         fields = line.split()
         if len(fields) == 2 and fields[0] in MODEL_REGS:
             out["regs"][MODEL_REGS[fields[0]]] = int(fields[1], 16)
+        m = re.match(r"RES_FREQ\s+0x([0-9a-f]+)", line)
+        if m:
+            value = int(m.group(1), 16) & 0xFFFFFF
+            out["res_freq"] = value - (1 << 24) if value & 0x800000 else value
         m = re.search(r"rmarker (\d+) frozen", line)
         if m:
             out["rmarker"] = int(m.group(1))
@@ -157,7 +161,7 @@ def notch_suppression(stim, fe_path, case, truth):
 
 def run_packet(job):
     kind, seed, index = job["kind"], job["seed"], job["index"]
-    case = acc_chan.packet_case(kind, seed, job["ppm"], index)
+    case = acc_chan.packet_case(kind, seed, job["ppm"], index, job["ppm_max"])
     folder = os.path.join(job["out"], case["name"])
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
@@ -175,6 +179,8 @@ def run_packet(job):
         truth = result["truth"]
         record["truth"] = float(truth["fp_sample"])
         record["noise_rms"] = float(truth["noise_rms"])
+        record["freq_inc"] = float(truth["freq_inc"])
+        record["freq_tol"] = int(truth["freq_tol"]) if "freq_tol" in truth else None
 
         command = [job["model"], stim, "--cir", "--trace"]
         if kind in ("cw", "ranging"):
@@ -207,6 +213,7 @@ def run_packet(job):
         record["tb_result"] = sim["result"]
         record["engine"] = job["engine"]
 
+        record["res_freq"] = model.get("res_freq")
         record["peak_index"] = model.get("peak_index")
         record["model_fp_tap"] = model.get("fp_tap")
         record["pre_fp"] = model.get("pre_fp")
@@ -375,6 +382,24 @@ def noise_property(records, lines):
     return ok
 
 
+def frequency_report(records, args, lines):
+    drawn = [r for r in records if r.get("freq_tol") is not None]
+    group = [r for r in drawn if r.get("valid") and r.get("res_freq") is not None]
+    if not args.ppm_max or not drawn:
+        return
+    if not group:
+        lines.append(f"RES_FREQ: none of the {len(drawn)} packets has a result")
+        return
+    tolerance = group[0]["freq_tol"]
+    errors = np.array([abs(r["res_freq"] - r["freq_inc"]) for r in group])
+    within = int(np.sum(errors <= tolerance))
+    lines.append(f"RES_FREQ within {tolerance} LSB of the true offset in {within} of {len(group)} packets with a "
+                 f"result ({100 * within / len(group):.2f}%, {len(drawn) - len(group)} without a result), "
+                 f"median error {np.median(errors):.1f} LSB, worst {errors.max():.1f} LSB, for information")
+    lines.append("  the 95% limit covers only packets whose offset bin confirms at its first visit, "
+                 "which this count does not separate")
+
+
 def hostile_report(records, args, lines):
     step = acc_chan.HOSTILE_SNR_STEP_DB
     for kind, what in (("cw", f"a continuous-wave interferer {acc_chan.CW_SIG_DB:g} dB above the signal"),
@@ -383,7 +408,7 @@ def hostile_report(records, args, lines):
             lines.append(f"{kind}: use case 3 with {what}, first-path SNR {acc_chan.FP_SNR_DB + step:g} dB, "
                          f"offsets drawn from +-{args.ppm_max:g} ppm")
     if any(r["kind"] in acc_chan.HOSTILE_KINDS for r in records) and not args.ppm_max:
-        lines.append("  use case 3 ran at 0 ppm only, because the carrier loop for the 40 ppm of use case 1 is not built")
+        lines.append("  use case 3 ran at 0 ppm only")
     group = [r for r in records if r["kind"] == "cw" and "suppression_db" in r]
     if group:
         # a residual below the noise of the projection only shows that the suppression reaches the floor
@@ -455,6 +480,11 @@ def main(argv=None):
             print("0 passed, 1 failed")
             return 1
 
+    if args.ppm_max > acc_chan.SWEEP_PPM_MAX:
+        print(f"offsets beyond {acc_chan.SWEEP_PPM_MAX:g} ppm have no specified preamble")
+        print("0 passed, 1 failed")
+        return 1
+
     starts = dict.fromkeys(counts, 0)
     for item in args.start:
         kind, value = item.split("=")
@@ -469,7 +499,7 @@ def main(argv=None):
             seed = SEED_BASE[kind] + index
             offset_rng = np.random.default_rng([seed, 0x99])
             ppm = float(offset_rng.uniform(-args.ppm_max, args.ppm_max)) if args.ppm_max else 0.0
-            jobs.append({"kind": kind, "seed": seed, "index": index, "ppm": ppm,
+            jobs.append({"kind": kind, "seed": seed, "index": index, "ppm": ppm, "ppm_max": args.ppm_max,
                          "out": args.out, "sim": os.path.abspath(args.sim), "model": os.path.abspath(args.model),
                          "keep": args.keep, "engine": args.engine})
 
@@ -542,6 +572,13 @@ def summarise(records, args):
     engines = {engine: sum(r.get("engine", "rtl") == engine for r in records) for engine in ("rtl", "model")}
     lines = [f"offsets covered: up to {offsets:g} ppm (drawn from +-{args.ppm_max:g} ppm)",
              f"packets: {engines['rtl']} through the RTL testbench, {engines['model']} through the model alone"]
+    if args.ppm_max:
+        sweep = acc_chan.sweep_settings(acc_chan.packet_case("ranging", 0), args.ppm_max)
+        lines.append("frequency search: " + ", ".join(f"{key} {value}" for key, value in sweep.items()))
+    if engines["model"]:
+        lines.append("  the model engine runs the transaction-level model alone, which the top-level testbench "
+                     "holds bit-exact with the RTL on every top-level case")
+    frequency_report(records, args, lines)
     hostile_report(records, args, lines)
     if args.suite == "full":
         checks = [

@@ -8,7 +8,7 @@ ACC_KINDS ?=
 ACC_ENGINE ?= rtl
 ACC_SIM ?= $(TB_BIN)
 ACC_MODEL ?= $(abspath $(MODEL_BIN))
-ACC_DEPS ?= $(TB_BIN) $(MODEL_BIN)
+ACC_DEPS ?= $(if $(filter model,$(ACC_ENGINE)),,$(TB_BIN)) $(MODEL_BIN)
 ACC_RUN := $(ACC_PYTHON) $(ACC_ROOT)/dv/accuracy/acc_run.py --sim $(ACC_SIM) --model $(ACC_MODEL) \
   --ppm-max $(ACC_PPM_MAX)
 
@@ -19,7 +19,7 @@ comma := ,
 # full counts of the use cases, over every core
 accuracy: $(ACC_DEPS)
 	$(ACC_RUN) --suite full --engine $(ACC_ENGINE) --jobs $(ACC_JOBS) --kinds "$(ACC_KINDS)" \
-	  --out $(ACC_BUILD)/full-$(ACC_ENGINE)$(if $(ACC_KINDS),-$(subst $(comma),-,$(ACC_KINDS)))
+	  --out $(ACC_BUILD)/full-$(ACC_ENGINE)$(if $(ACC_KINDS),-$(subst $(comma),-,$(ACC_KINDS)))$(if $(filter-out 0,$(ACC_PPM_MAX)),-ppm$(ACC_PPM_MAX))
 
 # fixed seeds, part of make test
 accuracy-ci: $(ACC_DEPS)
