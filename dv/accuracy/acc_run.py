@@ -268,10 +268,17 @@ def target_check(records, kind, target, lines):
         return None
     hits = sum(judge(r) for r in group)
     fraction = hits / len(group)
-    ok = fraction >= target
     lost = sum(not r.get("valid") for r in group)
-    lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), target at least {100 * target:.0f}%: "
-                 f"{'PASS' if ok else 'FAIL'}")
+
+    # a count short of the full one is no verdict on the target
+    if len(group) < FULL_COUNTS[kind]:
+        lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), partial count of "
+                     f"{FULL_COUNTS[kind]}, target at least {100 * target:.0f}% not judged: FAIL")
+        ok = False
+    else:
+        ok = fraction >= target
+        lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), target at least {100 * target:.0f}%: "
+                     f"{'PASS' if ok else 'FAIL'}")
     lines.append(f"  {lost} of the {len(group)} ended without a result and count as misses")
     return ok
 
