@@ -223,6 +223,10 @@ failing.
   The list has not been synthesized since it was rebuilt.
 - No layout (`make pnr`) and no gate-level simulation of the netlist have
   been run.
+- The CIR bound of `make accuracy` is checked at 0 ppm only, so a run with
+  `ACC_PPM_MAX` reports no packet for it and fails that check. With an
+  offset the aligner slips in nearly every packet, and a slipped packet has
+  no sample-aligned reference.
 - Coverage collection is not set up, and there is no `make coverage`.
 - The coherent and non-coherent sums of `cuwb_seg_comb` are not proved free
   of overflow by `make formal`, because its multipliers and CIR memory were
