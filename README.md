@@ -197,6 +197,10 @@ failing.
   all entries equal to one lag, which points at the per-entry shifts in its
   loop. The list is not used at any port yet.
 - No top-level case has saturation bursts.
+- The edge rule of the first-path interpolation uses a curvature (223)
+  taken from the raised-cosine pulse of roll-off 0.8, so another pulse needs
+  another constant. No unit case reaches its limit at tap 0 or its clamp at
+  an edge tap, and the synthesis figures above predate its added subtract.
 - With an odd STS window an inserted chip also drops the second sample of
   the chip before it (`doc/units/sts_corr.rst`).
 - Test case `los_l31_d4_registers`: the testbench's register list does not
