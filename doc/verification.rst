@@ -297,7 +297,7 @@ induction step starts from any state that satisfies the assertions.
      - ``cuwb_seg_comb_dp``
      - smtbmc, bitwuzla
      - k-induction, depth 10
-     - not decided, see below
+     - proved, 1,722 s, run by name only
    * - ``idle_fe``
      - ``cuwb_fe``
      - smtbmc, yices
@@ -340,7 +340,10 @@ induction step starts from any state that satisfies the assertions.
      - proved, 1 s
 
 The times are wall-clock times of one run of ``make formal FORMAL_JOBS=1``.
-The time of ``seg_comb_sum`` is from a run of ``make formal FORMAL_JOBS=2``.
+The time of ``seg_comb_sum`` is from a run with ``FORMAL_JOBS=2``. That
+proof is close to the 30-minute limit of a proof, so ``make formal`` leaves
+it out and it runs by name
+(``make -f dv/formal/formal.mk "$PWD"/build/formal/seg_comb_sum/result``).
 
 Polarity order
 ~~~~~~~~~~~~~~
@@ -454,10 +457,10 @@ assumed range has a small margin. The induction runs at depth 10, because a
 tap reaches the write stage 6 cycles after its bank read and the operands are
 taken one cycle before that.
 
-The proof has not yet given a result. In the one run of
-``make formal FORMAL_JOBS=2`` the base case passed and the induction step
-had checked depths 10 to 3, but depth 2 was still open after 13 minutes
-because of the multipliers. The checker passes in the top-level case
+The proof passed in one run, in 1,722 s, almost all of it in the induction
+step because of the multipliers. At depth 10 no write reaches the checked
+stage from reset, so the base case checks no sum and the induction step
+carries the proof. The checker passes in the top-level case
 ``los_l31_d4_ppm_p40_seg4_long`` (four segments of 131,072 chips).
 
 Return to idle

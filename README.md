@@ -207,10 +207,10 @@ failing.
   solver version can draw another packet from the same seed. A failing seed
   is therefore kept as a directed case file.
 - The overflow proof of the `cuwb_seg_comb` sums (`seg_comb_sum` in
-  `dv/formal/`) does not close: its induction step was still open after 15
-  minutes, so it is left out of `make formal` and runs only by name. Its
-  bounds are asserted in the top-level testbench, and it assumes that the
-  CORDIC derotation factor stays within ±32,778 per part.
+  `dv/formal/`) passed once in 1,722 s, close to the 30-minute limit of a
+  proof, so `make formal` leaves it out and it runs by name. It assumes that
+  the CORDIC derotation factor stays within ±32,778 per part, which is
+  asserted in simulation only.
 - The polarity-order proof of `cuwb_sts_feed` covers segments of 1 to 3
   units of 512 chips and one to four segments, to keep the induction small.
   Longer segments are checked in simulation only.
