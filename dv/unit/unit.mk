@@ -11,7 +11,9 @@ UNIT_RTL_sts_corr := -f rtl/sts_corr/cuwb_sts_corr.f
 UNIT_RTL_fp := -f rtl/fp/fp.f
 UNIT_COMMON := rtl/pkg/cuwb_pkg.sv rtl/common/cuwb_ram_1r1w.sv rtl/common/cuwb_ram_sp.sv rtl/common/cuwb_regfile_1r1w.sv
 UNIT_PKG := dv/unit/common/cuwb_unit_pkg.sv
-UNIT_BIND = $(patsubst $(UNIT_ROOT)/%,%,$(wildcard $(UNIT_ROOT)/dv/formal/cuwb_sva_*.sv $(UNIT_ROOT)/dv/formal/cuwb_bind_$(1).sv))
+# the combiner checker needs the combiner's own package, which no unit testbench compiles
+UNIT_BIND = $(patsubst $(UNIT_ROOT)/%,%,$(filter-out %/cuwb_sva_seg_comb_sum.sv,$(wildcard $(UNIT_ROOT)/dv/formal/cuwb_sva_*.sv)) \
+  $(wildcard $(UNIT_ROOT)/dv/formal/cuwb_bind_$(1).sv))
 UNIT_MODEL_SRC := $(filter-out %main.cpp,$(wildcard $(UNIT_ROOT)/dv/model/*.cpp))
 UNIT_MODEL_HDR := $(wildcard $(UNIT_ROOT)/dv/model/*.h)
 UNIT_MODEL_OBJ := $(patsubst $(UNIT_ROOT)/dv/model/%.cpp,$(UNIT_BUILD)/model/%.o,$(UNIT_MODEL_SRC))
