@@ -158,11 +158,14 @@ Each line names the reason. A failing top-level case is listed as
 ``- Test case `name`: reason``, and `make test-top` then reports it without
 failing.
 
-- Test case `mp_l31_d4_abort_done`: in the last packet, after aborts in
-  every phase, the RTL raises the consistency flag and the model does not.
-  Every other result register and CIR word matches. It appeared with the
-  tap-pair search and the carrier loop and has not been traced to either
-  side.
+- Test case `mp_l31_d4_abort_done`: with its 32-symbol preamble one block
+  qualifies, and that preamble pass ends about 100 cycles before the SFD
+  match with no block start between them, so nothing is published and the
+  preamble first path falls back to the peak tap. The STS first path then
+  lies 28 taps from `WIN_PRE`, and the RTL and the model raise the
+  consistency flag as specified, while the case expects it clear. The
+  publication rule, which waits for the next block start, is the cause, and
+  the same fallback explains the early-energy miss below.
 - Use case 2, early energy, misses at 0 ppm with 989 of 1,000 (98.90%,
   model engine). In the traced misses no preamble pass reached `cuwb_fp`
   before the SFD match, so the preamble first path fell back to the peak
