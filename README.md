@@ -162,7 +162,7 @@ failing.
   qualifies, and that preamble pass ends about 100 cycles before the SFD
   match with no block start between them, so nothing is published and the
   preamble first path falls back to the peak tap. The STS first path then
-  lies 28 taps from `WIN_PRE`, and the RTL and the model raise the
+  lies 14 taps from `WIN_PRE` (limit 8), and the RTL and the model raise the
   consistency flag as specified, while the case expects it clear. The
   publication rule, which waits for the next block start, is the cause, and
   the same fallback explains the early-energy miss below.
