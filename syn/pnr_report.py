@@ -21,7 +21,8 @@ def unit_row(work, unit):
         if not path.is_file():
             return fail(unit, f"missing {path.name}")
 
-    cells = re.findall(r"Number of cells:?\s+(\d+)", stat.read_text())
+    cells = re.findall(r"Number of cells:?\s+(\d+)|^\s*(\d+)\s+[\d.]+\s+cells$", stat.read_text(), re.M)
+    cells = [int(a or b) for a, b in cells]
     if not cells:
         return fail(unit, "no cell count in synth_stat.txt")
     finish = json.loads((logs / "6_report.json").read_text())
@@ -31,14 +32,16 @@ def unit_row(work, unit):
     slack = {}
     for corner in ("WC", "BC"):
         for kind in ("setup", "hold"):
-            found = re.search(rf"^corner {corner} {kind}\n.*?^core_clock\s+(-?[\d.]+)$", text, re.M | re.S)
-            if not found:
+            # every clock group of the section, the virtual port clock included
+            section = re.search(rf"^corner {corner} {kind}\n(.*?)(?=^corner |\Z)", text, re.M | re.S)
+            groups = re.findall(r"^\w+\s+(-?[\d.]+)$", section.group(1), re.M) if section else []
+            if not groups:
                 return fail(unit, f"no {corner} {kind} slack in check.txt")
-            slack[corner, kind] = float(found.group(1))
+            slack[corner, kind] = min(float(value) for value in groups)
     try:
         row = {
             "unit": unit,
-            "cells": int(cells[-1]),
+            "cells": cells[-1],
             "area": finish["finish__design__instance__area__stdcell"],
             "util": finish["finish__design__instance__utilization"],
             "drc": route["detailedroute__route__drc_errors"],
@@ -59,7 +62,7 @@ def main():
     args = parser.parse_args()
 
     ok = True
-    print("| Unit | Cells | Area (um2) | Util | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |")
+    print("| Unit | Cells after synthesis | Area (um2) | Util | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |")
     print("|---|---|---|---|---|---|---|---|---|---|")
     for unit in args.units:
         row = unit_row(args.work, unit)
