@@ -108,7 +108,7 @@ does not fit a simulation run.
 | Result latency | worst 830 cycles (`los_l31_d4_ppm_m40_seg4_long`) | 1,024 cycles | `make test-top` |
 | Frequency result | `RES_FREQ` within 16 LSB of the channel's offset in every offset case that meets the preamble limit, 19 cases from -40 to +40 ppm, every bin of a seven-bin sweep | 16 LSB | `make test-top` |
 | Use case 1, ranging at 0 ppm | 1,902 of 2,000 within 0.3 ns (95.10%), model engine, measured before the edge-tap rule of the interpolation | 95% | `make accuracy ACC_ENGINE=model` |
-| Use case 1 at up to 40 ppm | @UC1PPM@ | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40` |
+| Use case 1 at up to 40 ppm | 498 of 560 within 0.3 ns (88.93%), model engine, a partial count that is no verdict on the target; `RES_FREQ` within 16 LSB in 536 of 547 packets with a result | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40` |
 | Use case 2, noise only | 997 of 1,000 report no first path (99.70%), model engine | 99% | `make accuracy ACC_ENGINE=model` |
 | Use case 2, early energy | 989 of 1,000 raise the consistency flag (98.90%), model engine | 99% | `make accuracy ACC_ENGINE=model` (**miss**) |
 | Use case 3, interferer 20 dB above the signal, 0 ppm | 994 of 1,000 within 0.3 ns (99.40%), model engine, sample of half the count | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_KINDS=cw` |
@@ -146,10 +146,18 @@ placement.
 
 Layout (`make pnr`) runs the stock flow on one unit at a time from
 `syn/config.mk` and `syn/constraint.sdc`. Only the small units are laid out,
-whole, on this revision. The other units exceed what routes on this machine
+whole, on this revision, and slack at each corner comes from the routed
+design with extracted parasitics. The other units exceed what routes on this machine
 and have no reduced-size parameters yet.
 
-@PNR@
+| Unit | Cells after synthesis | Area (um2) | Util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|
+| cuwb_sts_feed | 5,602 | 829 | 0.44 | 180.1 | 14.3 | 506.8 | 13.1 | 0 | 0 |
+
+`cuwb_sts_feed` was laid out whole (`make pnr PNR_UNITS=cuwb_sts_feed`),
+with every net routed, no router DRC violation and positive slack at both
+corners. `cuwb_csr` stopped in clock-tree synthesis in both attempts (see the
+known issues), and the layout of `cuwb_sfd` was started but not finished.
 
 ## Known issues
 
@@ -176,9 +184,16 @@ failing.
   between 0.3 and 1 ns from noise on the interpolation taps.
 - Use case 3 has been sampled with 1,000 packets of each kind at 0 ppm, not
   run to its count or with offsets.
-- The CIR bound is checked at 0 ppm only. The floating-point reference is
-  derotated by the NCO table entries the model used, and the full count has
-  not been rerun since.
+- The CIR bound is checked at 0 ppm only, so a run with `ACC_PPM_MAX` reports
+  no packet for it and fails that check. The floating-point reference is
+  derotated by the NCO table entries the model used, and the full 0 ppm
+  count has not been rerun since.
+- Use case 1 with offsets up to 40 ppm has been run for 560 of its 2,000
+  packets (model engine), with 498 within 0.3 ns (88.93%), below the target
+  in that partial count. Of the 62 misses, 35 ended without a first path,
+  which points at dwells that did not confirm (design review 16), and 27 lie
+  between 0.3 and 1 ns. No offset packet has run through the RTL engine of
+  `make accuracy`.
 - At the lowest SNR of the requirements a frequency bin confirms at its first
   visit in 63% of packets averaged over the bin (13% at half a bin, from a
   Monte Carlo of the detection rule), and a missed dwell returns only after a
@@ -237,8 +252,9 @@ failing.
   (about 5,600 flops) and the edge-tap subtract.
 - The layout of `cuwb_csr` stops in clock-tree synthesis after two attempts:
   inputs captured straight into result flops need more hold buffers than the
-  flow allows, and the worst hold slack left is -11.7 ps. The units above
-  50,000 cells are not laid out, and no gate-level simulation of a netlist
+  flow allows, and the worst hold slack left is -11.7 ps. `cuwb_sfd` was not
+  laid out to the end, the units above 50,000 cells have no reduced-size
+  parameters and are not laid out, and no gate-level simulation of a netlist
   has been run.
 - The interferer-detected cover point of `make coverage` is read from the
   model's notch trace on the same stimulus, not from `RES_NBI`.
