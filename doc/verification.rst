@@ -228,23 +228,14 @@ not visible per segment at any port, so they are read as the net slip.
 Unhit cover points
 ~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Cover point
-     - Reason
-   * - ``cg_aligner.slip.drop``
-     - The aligner moves only with a sample-clock offset, and packets run at 0 ppm until the carrier loop exists.
-   * - ``cg_aligner.slip.insert``
-     - The aligner moves only with a sample-clock offset, and packets run at 0 ppm until the carrier loop exists.
+Every cover point is hit. The aligner's drop and insert are reached by the
+directed offset cases, because the random packets run at 0 ppm.
 
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~
 
 No line or branch is excluded. The points that were not reached are written
-to ``build/cov/uncovered.txt``. Nine of them are in ``cuwb_fe_align``, which
-does not move at 0 ppm.
+to ``build/cov/uncovered.txt``.
 
 .. list-table::
    :header-rows: 1

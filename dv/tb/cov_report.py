@@ -28,9 +28,17 @@ def table_rows(text, title):
     lines = text.splitlines()
     try:
         start = next(i for i, line in enumerate(lines) if line.strip() == title)
-        start = next(i for i in range(start, len(lines)) if lines[i].startswith(".. list-table::"))
     except StopIteration:
         return None
+    # a section without a table of its own has no rows
+    for i in range(start + 2, len(lines)):
+        if lines[i].startswith(".. list-table::"):
+            start = i
+            break
+        if re.match(r"^[~=^-]{3,}$", lines[i]):
+            return []
+    else:
+        return []
     rows = []
     row = None
     for line in lines[start + 1:]:
