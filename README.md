@@ -101,7 +101,7 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | @TOP@ | all pass | `make test-top` |
+| Top-level cases | 72 of 73 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; `mp_l31_d4_abort_done` fails as listed in the known issues | all pass | `make test-top` |
 | Unit testbenches | acq 2,274,875, sts_corr 870,105, fp 415,296 checks, none failed | all pass | `make test-unit` |
 | Accuracy CI subset | every packet's outcome through the RTL bit-exact with the model on the same input | all match | `make accuracy-ci` |
 | First-path error, window edges | 0.009 ns with the path on tap 0, 0.042 ns on tap 255 (`los_l31_d4_win_first`, `los_l31_d4_win_last`) | 0.3 ns | `make test-top` |
@@ -116,7 +116,7 @@ does not fit a simulation run.
 | Notch suppression | at least 48.3 dB in 95% of interferer packets (median 52.6 dB, the floor of the measurement) | reported | `make accuracy ACC_KINDS=cw` |
 | CIR taps against floating point | worst 3.49 sigma over the CI subset, bound 6 sigma; not rerun at full count since the carrier loop | bound of `doc/accuracy.rst` | `make accuracy-ci` |
 | Noise estimate on white noise | mean 0.7284 m against the expected 0.7216 m ± 0.0117, KS 0.0302, model engine | KS under 0.0618 | `make accuracy ACC_ENGINE=model` |
-| Coverage | @COV@ | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 980 of 1,069 (91.67%), branches 1,285 of 1,302 (98.69%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 73 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | @FORMAL@ | every property proved | `make formal` |
 | Mutation check | @MUT@ | every row killed or proved, at most two waived | `make mutants` |
 | CI time | @CI@ | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` |
@@ -258,3 +258,10 @@ failing.
   has been run.
 - The interferer-detected cover point of `make coverage` is read from the
   model's notch trace on the same stimulus, not from `RES_NBI`.
+- `cuwb_acq_vangle` repeats the sequential angle CORDIC of
+  `cuwb_fe_nbi_cordic` behind its own input scaling, and the unit testbench
+  package repeats the random-number class of the top-level testbench. One
+  module and one class should serve both.
+- `scripts/mutants.py` now draws with simpler rules than the ones that drew
+  the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
+  reproduce those rows. Later draws only add rows.
