@@ -117,9 +117,9 @@ does not fit a simulation run.
 | CIR taps against floating point | worst 3.49 sigma over the CI subset, bound 6 sigma; not rerun at full count since the carrier loop | bound of `doc/accuracy.rst` | `make accuracy-ci` |
 | Noise estimate on white noise | mean 0.7284 m against the expected 0.7216 m ± 0.0117, KS 0.0302, model engine | KS under 0.0618 | `make accuracy ACC_ENGINE=model` |
 | Coverage | lines 980 of 1,069 (91.67%), branches 1,285 of 1,302 (98.69%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 73 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
-| Proofs | @FORMAL@ | every property proved | `make formal` |
-| Mutation check | @MUT@ | every row killed or proved, at most two waived | `make mutants` |
-| CI time | @CI@ | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` |
+| Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | every property proved | `make formal` |
+| Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived; m08 was measured separately after its row moved to a top-level case, the other 29 rows in one run | every row killed or proved, at most two waived | every row killed or proved, at most two waived | `make mutants` |
+| CI time | on 6 cores about 57 minutes (lint and elab 36 s, test 761 s, coverage 864 s, formal 68 s, mutants 1,676 s); on 2 cores lint, elab, test and coverage took 48 minutes and the rest was not run | near 30 minutes on 8 cores, well inside 2 hours on 2 (**miss**) | `.ci/run` steps |
 
 Synthesis with the OpenROAD flow on ASAP7 at the slow corner (2,003 ps), each
 unit on its own (`make synth SYN_DESIGN=cuwb_<unit>`), on an earlier
@@ -265,3 +265,14 @@ failing.
 - `scripts/mutants.py` now draws with simpler rules than the ones that drew
   the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
   reproduce those rows. Later draws only add rows.
+- `.ci/run` took about 57 minutes on 6 cores of this machine, shared with a
+  layout run, against the 30-minute aim. It was timed step by step: the
+  coverage report was rerun after its aligner waivers were removed, and
+  formal and mutants ran after that. On 2 cores lint, elab, test and
+  coverage alone took 48 minutes, and mutants at that rate would take the
+  whole run past the two-hour limit. Every top-level mutant row builds the
+  whole testbench at `-O2`, and `make coverage` runs the top-level suite a
+  second time.
+- The acquisition unit testbench does not catch mutant m08 (the snapshot of
+  the qualification sum taken in every cycle but the pass start), so its row
+  runs the top-level case `los_l31_d4_seg1`, which does.
