@@ -117,8 +117,8 @@ does not fit a simulation run.
 | CIR taps against floating point | worst 3.49 sigma over the CI subset, bound 6 sigma; not rerun at full count since the carrier loop | bound of `doc/accuracy.rst` | `make accuracy-ci` |
 | Noise estimate on white noise | mean 0.7284 m against the expected 0.7216 m ± 0.0117, KS 0.0302, model engine | KS under 0.0618 | `make accuracy ACC_ENGINE=model` |
 | Coverage | lines 980 of 1,069 (91.67%), branches 1,285 of 1,302 (98.69%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 73 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
-| Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | every property proved | `make formal` |
-| Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived; m08 was measured separately after its row moved to a top-level case, the other 29 rows in one run | every row killed or proved, at most two waived | every row killed or proved, at most two waived | `make mutants` |
+| Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
+| Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived; m08 was measured separately after its row moved to a top-level case, the other 29 rows in one run | every row killed or proved, at most two waived | `make mutants` |
 | CI time | on 6 cores about 57 minutes (lint and elab 36 s, test 761 s, coverage 864 s, formal 68 s, mutants 1,676 s); on 2 cores lint, elab, test and coverage took 48 minutes and the rest was not run | near 30 minutes on 8 cores, well inside 2 hours on 2 (**miss**) | `.ci/run` steps |
 
 Synthesis with the OpenROAD flow on ASAP7 at the slow corner (2,003 ps), each
