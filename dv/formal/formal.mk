@@ -6,7 +6,7 @@ SBY ?= sby
 
 FORMAL_UNITS := fe acq sfd sts_feed sts_corr seg_comb fp pkt
 FORMAL_PROOFS := sts_feed_pol sts_corr_lane $(addprefix idle_,$(FORMAL_UNITS))
-# the combiner sums do not close yet, so they run only by name:
+# the combiner sums take close to FORMAL_TIMEOUT, so they run only by name:
 # make -f dv/formal/formal.mk "$PWD"/build/formal/seg_comb_sum/result
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix /result,$(FORMAL_PROOFS)))
 
