@@ -62,9 +62,10 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_DESIGN ?= cuwb_top
 SYN_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-syn-$(SYN_DESIGN)
 SYN_HIER ?= 0
+SYN_REDUCED ?= 0
 SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_DESIGN) \
-  SYNTH_HIERARCHICAL=$(SYN_HIER)
+  SYNTH_HIERARCHICAL=$(SYN_HIER) REDUCED_SIZES=$(SYN_REDUCED)
 SYN_RESULTS := $(SYN_WORK)/results/asap7/cuwb/base
 SYN_UNITS := u_fe u_acq u_sfd u_sts_feed u_sts_corr u_seg_comb u_fp u_csr
 
@@ -72,7 +73,7 @@ SYN_UNITS := u_fe u_acq u_sfd u_sts_feed u_sts_corr u_seg_comb u_fp u_csr
 synth: tools
 	@mkdir -p $(SYN_WORK) $(BUILD)/syn
 	TMPDIR=/tmp $(SYN_FLOW) synth
-	grep -E "Number of cells|Chip area for top module" $(SYN_WORK)/reports/asap7/cuwb/base/synth_stat.txt | tail -2 \
+	grep -E "Number of cells| cells$$|Chip area for (top )?module" $(SYN_WORK)/reports/asap7/cuwb/base/synth_stat.txt | tail -2 \
 	  | tee $(BUILD)/syn/$(SYN_DESIGN).txt
 	for corner in WC BC; do \
 	  libs=$$($(SYN_FLOW) CORNER=$$corner print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
@@ -82,13 +83,16 @@ synth: tools
 	done
 
 # layout on ASAP7 with the stock flow, one unit at a time because a route of
-# 40,000 cells takes about 12 GB
+# 40,000 cells takes about 12 GB; the large units take their reduced sizes
+# from PNR_PARAMS_<unit> in syn/config.mk
 PNR_UNITS ?= cuwb_sts_feed cuwb_csr cuwb_sfd
+PNR_REDUCED_UNITS := cuwb_fe cuwb_acq cuwb_sts_corr cuwb_seg_comb cuwb_fp
 PNR_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-pnr
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0 \
+  REDUCED_SIZES=1
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-lint
 pnr: tools
 	@for unit in $(PNR_UNITS); do \
 	  mkdir -p $(PNR_WORK)/$$unit; \
@@ -108,3 +112,24 @@ pnr-report:
 	    openroad -no_init -exit syn/pnr_check.tcl > $(PNR_WORK)/$$unit/check.txt 2>&1 || true; \
 	done
 	python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
+
+# every large unit at its layout sizes through both linters and the elaboration checks
+pnr-lint: tools
+	@mkdir -p $(BUILD)/pnr-lint
+	@for unit in $(PNR_REDUCED_UNITS); do \
+	  mkdir -p $(PNR_WORK)/$$unit; \
+	  params="$$($(call PNR_FLOW,$$unit) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
+	  set -- $$params; gen=""; \
+	  while [ $$# -ge 2 ]; do gen="$$gen -G$$1=$$2"; shift 2; done; \
+	  echo "pnr-lint: $$unit$$gen"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $$unit $$gen rtl/lint/cuwb.vlt rtl/lint/cuwb_unit.vlt -f $(RTL_F); \
+	  $(SLANG) -q --top $$unit $$gen -f $(RTL_F); \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/pnr-lint/$$unit.log -p "\
+	    read_slang -f $(RTL_F) --top $$unit $$gen; \
+	    hierarchy -check -top $$unit; \
+	    proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    flatten; \
+	    opt_clean; \
+	    check -assert -noinit"; \
+	done

@@ -1,6 +1,8 @@
 module cuwb_acq
   import cuwb_pkg::*;
 #(
+    parameter  int LANES = ACQ_LANES,
+    parameter  int SYMBOL_MAX = SYM_SMP_MAX,
     localparam int ENTRY_W = LAG_W + 1,
     localparam int PORTS = 4,
     localparam int ACQ_POW_W = 2 * (BLK_W - 1) + 1
@@ -42,10 +44,10 @@ module cuwb_acq
   logic rd_en;
   logic rd_buf;
   logic [ENTRY_W-1:0] rd_start;
-  logic [ACQ_LANES-1:0][2*FOLD_W-1:0] rd_data;
+  logic [LANES-1:0][2*FOLD_W-1:0] rd_data;
   logic mir_en;
   logic mir_buf;
-  logic [ACQ_LANES-1:0][2*FOLD_W-1:0] mir_data;
+  logic [LANES-1:0][2*FOLD_W-1:0] mir_data;
   logic corr_busy;
 
   logic qual_valid;
@@ -118,7 +120,10 @@ module cuwb_acq
     o_evt.freq = freq;
   end
 
-  cuwb_acq_fold u_fold (
+  cuwb_acq_fold #(
+      .BANKS     (LANES),
+      .SYMBOL_MAX(SYMBOL_MAX)
+  ) u_fold (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_sym_smp (sym_smp),
@@ -136,7 +141,9 @@ module cuwb_acq
       .i_mir_data(mir_data)
   );
 
-  cuwb_acq_corr u_corr (
+  cuwb_acq_corr #(
+      .LANES(LANES)
+  ) u_corr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_kill      (kill),
@@ -272,6 +279,11 @@ module cuwb_acq
       .o_nco         (o_nco),
       .o_freq        (freq)
   );
+
+  // the rotator shifts in two steps and the fold rows hold whole lane runs
+  if (LANES < 4 || LANES != 2 ** $clog2(LANES) || SYMBOL_MAX % LANES != 0 || SYMBOL_MAX > SYM_SMP_MAX) begin : g_size_check
+    $error("cuwb_acq needs a power-of-two LANES of at least 4 and SYMBOL_MAX a multiple of it up to %0d", SYM_SMP_MAX);
+  end
 
 `ifndef SYNTHESIS
   property p_pass_when_corr_idle;

@@ -1,8 +1,8 @@
 module cuwb_acq_corr
   import cuwb_pkg::*;
 #(
-    localparam int LANES   = ACQ_LANES,
-    localparam int SHIFT_W = $clog2(ACQ_LANES),
+    parameter  int LANES   = ACQ_LANES,
+    localparam int SHIFT_W = $clog2(LANES),
     localparam int ENTRY_W = LAG_W + 1,
     localparam int BATCH_W = ENTRY_W - SHIFT_W,
     localparam int SLOT_W  = CODE_LEN_W + 1,
@@ -203,7 +203,9 @@ module cuwb_acq_corr
     rot_shift_r <= shift_r;
   end
 
-  cuwb_acq_rot u_rot (
+  cuwb_acq_rot #(
+      .LANES(LANES)
+  ) u_rot (
       .i_clk  (i_clk),
       .i_shift(rot_shift_r),
       .i_data (i_rd_data),

@@ -1,8 +1,9 @@
 module cuwb_acq_fold
   import cuwb_pkg::*;
 #(
-    localparam int BANKS = ACQ_LANES,
-    localparam int ROWS = (SYM_SMP_MAX + ACQ_LANES) / ACQ_LANES,
+    parameter  int BANKS = ACQ_LANES,
+    parameter  int SYMBOL_MAX = SYM_SMP_MAX,
+    localparam int ROWS = (SYMBOL_MAX + BANKS) / BANKS,
     localparam int ROW_W = $clog2(ROWS),
     localparam int BANK_W = $clog2(BANKS),
     localparam int ENTRY_W = LAG_W + 1,
@@ -42,7 +43,7 @@ module cuwb_acq_fold
   entry_t [BANKS-1:0] fold_old;
   entry_t [BANKS-1:0] fold_new;
 
-  // row of each bank for a run of 64 entries from a start entry
+  // row of each bank for a run of BANKS entries from a start entry
   function automatic logic [ROW_W-1:0] run_row(input logic [ENTRY_W-1:0] start,
                                                input logic [BANK_W-1:0] bank);
     logic [ROW_W-1:0] base;

@@ -2,8 +2,8 @@ module cuwb_acq_rot
   import cuwb_pkg::*;
 #(
     parameter  int WIDTH   = 2 * FOLD_W,
-    localparam int LANES   = ACQ_LANES,
-    localparam int SHIFT_W = $clog2(ACQ_LANES)
+    parameter  int LANES   = ACQ_LANES,
+    localparam int SHIFT_W = $clog2(LANES)
 ) (
     input  logic                          i_clk,
     input  logic [SHIFT_W-1:0]            i_shift,
@@ -16,7 +16,7 @@ module cuwb_acq_rot
   logic [LANES-1:0][WIDTH-1:0] coarse_r;
   logic [FINE_W-1:0] fine_r;
 
-  // lane i takes input (i + shift) mod 64, coarse step first
+  // lane i takes input (i + shift) mod LANES, coarse step first
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < LANES; i++) begin
       coarse_r[i] <= i_data[SHIFT_W'(i)+{i_shift[SHIFT_W-1:FINE_W], FINE_W'(0)}];

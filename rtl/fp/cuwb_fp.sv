@@ -1,6 +1,9 @@
 module cuwb_fp
   import cuwb_pkg::*;
-(
+#(
+    parameter int SPAN = NTAP,
+    parameter int BINS = 64
+) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -19,10 +22,10 @@ module cuwb_fp
 );
 
   localparam int CODE_W = 16;
-  localparam int BINS = 64;
   localparam int BIN_W = $clog2(BINS);
   localparam int CNT_W = 10;
-  localparam int SPAN_W = TAP_W + 1;
+  localparam int IDX_W = $clog2(SPAN);
+  localparam int SPAN_W = IDX_W + 1;
   localparam int BIN_SHIFT = 9;
   localparam int STS_NOISE_MIN = 192;
   localparam int STS_NOISE_MAX = 224;
@@ -32,7 +35,7 @@ module cuwb_fp
     logic             first;
     logic             last;
     logic             sts;
-    logic [TAP_W-1:0] idx;
+    logic [IDX_W-1:0] idx;
     logic             in_span;
     logic             in_noise;
     logic             in_cons;
@@ -70,12 +73,12 @@ module cuwb_fp
   logic        [   CODE_W-1:0]             code;
   tap_info_t                               code_info;
   logic        [    BIN_W-1:0]             bin;
-  logic        [     NTAP-1:0][CODE_W-1:0] span_r;
+  logic        [     SPAN-1:0][CODE_W-1:0] span_r;
   logic        [     BINS-1:0][ CNT_W-1:0] cum_r;
   logic        [   CODE_W-1:0]             peak_base;
-  logic        [    TAP_W-1:0]             peak_idx_base;
+  logic        [    IDX_W-1:0]             peak_idx_base;
   logic        [   CODE_W-1:0]             peak_r;
-  logic        [    TAP_W-1:0]             peak_idx_r;
+  logic        [    IDX_W-1:0]             peak_idx_r;
   logic        [   CODE_W-1:0]             cons_base;
   logic        [   CODE_W-1:0]             cons_r;
   logic                                    pass_end_r;
@@ -123,7 +126,7 @@ module cuwb_fp
     noise_lo_r <= (LAG_W + 1)'(peak_tap_r) + (LAG_W + 1)'(quarter_r);
     triple_r <= (LAG_W + 1)'(quarter_r) + (LAG_W + 1)'({quarter_r, 1'b0});
     noise_hi_r <= (LAG_W + 1)'(peak_tap_r) + triple_r;
-    span_base_r <= (head_r > (LAG_W + 1)'(NTAP)) ? LAG_W'(head_r - (LAG_W + 1)'(NTAP)) : '0;
+    span_base_r <= (head_r > (LAG_W + 1)'(SPAN)) ? LAG_W'(head_r - (LAG_W + 1)'(SPAN)) : '0;
     span_len_r <= SPAN_W'(head_r - (LAG_W + 1)'(span_base_r));
     sts_noise_lo_r <= (i_cfg.win_pre > 8'(STS_NOISE_MAX - STS_NOISE_GAP)) ? TAP_W'(STS_NOISE_MAX) :
                       (i_cfg.win_pre < 8'(STS_NOISE_MIN - STS_NOISE_GAP)) ? TAP_W'(STS_NOISE_MIN) :
@@ -168,16 +171,16 @@ module cuwb_fp
     in_info.last  = in_last_r;
     in_info.sts   = in_sts_r;
     if (in_sts_r) begin
-      in_info.idx = in_addr_r[TAP_W-1:0];
-      in_info.in_span = 1'b1;
+      in_info.idx = in_addr_r[IDX_W-1:0];
+      in_info.in_span = in_addr_r < LAG_W'(SPAN);
       in_info.in_noise = in_addr_r[TAP_W-1:0] >= sts_noise_lo_r;
       in_info.in_cons  = (LAG_W + 1)'(in_addr_r) + (LAG_W + 1)'(1) >= (LAG_W + 1)'(i_cfg.win_pre) &&
                          in_addr_r <= LAG_W'(i_cfg.win_pre) + LAG_W'(1);
     end else begin
-      in_info.idx = TAP_W'(in_addr_r - span_base_r);
+      in_info.idx = IDX_W'(in_addr_r - span_base_r);
       in_info.in_span  = in_addr_r >= span_base_r &&
                          SPAN_W'(in_addr_r - span_base_r) < span_len_r &&
-                         in_addr_r - span_base_r < LAG_W'(NTAP);
+                         in_addr_r - span_base_r < LAG_W'(SPAN);
       in_info.in_noise = (LAG_W + 1)'(in_addr_r) >= noise_lo_r &&
                          (LAG_W + 1)'(in_addr_r) < noise_hi_r;
       in_info.in_cons = 1'b0;
@@ -250,7 +253,10 @@ module cuwb_fp
     end
   end
 
-  cuwb_fp_eval u_eval (
+  cuwb_fp_eval #(
+      .SPAN(SPAN),
+      .BINS(BINS)
+  ) u_eval (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (flush),
@@ -259,7 +265,7 @@ module cuwb_fp
       .i_start    (pass_end_r),
       .i_sts      (pass_sts_r),
       .i_span     (span_r),
-      .i_span_len (pass_sts_r ? SPAN_W'(NTAP) : span_len_r),
+      .i_span_len (pass_sts_r ? SPAN_W'(SPAN) : span_len_r),
       .i_span_base(pass_sts_r ? '0 : span_base_r),
       .i_cum      (cum_r),
       .i_peak     (peak_r),
@@ -391,7 +397,7 @@ module cuwb_fp
   endproperty
   property p_span_complete;
     @(posedge i_clk) disable iff (!i_rst_n)
-      pass_end_r |-> span_count_r == (pass_sts_r ? (SPAN_W + 1)'(NTAP) : (SPAN_W + 1)'(span_len_r));
+      pass_end_r |-> span_count_r == (pass_sts_r ? (SPAN_W + 1)'(SPAN) : (SPAN_W + 1)'(span_len_r));
   endproperty
   property p_abort_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_ctrl.abort |=> o_res.idle;

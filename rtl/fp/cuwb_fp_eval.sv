@@ -3,10 +3,12 @@ module cuwb_fp_eval
 #(
     localparam int CODE_W = 16,
     localparam int MANT_W = 10,
-    localparam int BINS = 64,
+    parameter  int SPAN = NTAP,
+    parameter  int BINS = 64,
     localparam int BIN_W = $clog2(BINS),
     localparam int CNT_W = 10,
-    localparam int SPAN_W = TAP_W + 1,
+    localparam int IDX_W = $clog2(SPAN),
+    localparam int SPAN_W = IDX_W + 1,
     localparam int POS_W = TAP_W + SUBTAP_W,
     localparam int LG_W = 13,
     localparam int BASE_W = SIDX_W + 1,
@@ -22,12 +24,12 @@ module cuwb_fp_eval
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                   i_start,
     input  logic                                   i_sts,
-    input  logic        [    NTAP-1:0][CODE_W-1:0] i_span,
+    input  logic        [    SPAN-1:0][CODE_W-1:0] i_span,
     input  logic        [  SPAN_W-1:0]             i_span_len,
     input  logic        [   LAG_W-1:0]             i_span_base,
     input  logic        [    BINS-1:0][ CNT_W-1:0] i_cum,
     input  logic        [  CODE_W-1:0]             i_peak,
-    input  logic        [   TAP_W-1:0]             i_peak_idx,
+    input  logic        [   IDX_W-1:0]             i_peak_idx,
     input  logic        [  CODE_W-1:0]             i_cons,
     input  logic signed [  BASE_W-1:0]             i_ts_base,
     input  logic signed [SUBTAP_W+1:0]             i_frac_term,
@@ -102,19 +104,19 @@ module cuwb_fp_eval
   logic        [  CODE_W-1:0]             thr_peak_r;
   logic        [  CODE_W-1:0]             thr_noise_r;
   logic        [  CODE_W-1:0]             thr_r;
-  logic        [    NTAP-1:0]             desc_r;
-  logic        [    NTAP-1:0]             above_r;
-  logic        [    NTAP-1:0]             run_nxt;
-  logic        [    NTAP-1:0]             run_r;
-  logic        [    NTAP-1:0]             cand_r;
+  logic        [    SPAN-1:0]             desc_r;
+  logic        [    SPAN-1:0]             above_r;
+  logic        [    SPAN-1:0]             run_nxt;
+  logic        [    SPAN-1:0]             run_r;
+  logic        [    SPAN-1:0]             cand_r;
   logic                                   peak_below_r;
   logic                                   found_r;
-  logic        [   TAP_W-1:0]             run_idx_r;
-  logic        [   TAP_W-1:0]             fp_idx_r;
+  logic        [   IDX_W-1:0]             run_idx_r;
+  logic        [   IDX_W-1:0]             fp_idx_r;
   logic                                   no_fp;
 
   // tap pairs
-  logic        [    NTAP-1:0][CODE_W-1:0] pair;
+  logic        [    SPAN-1:0][CODE_W-1:0] pair;
 
   // interpolation
   // the log table reads only the top mantissa bits of the neighbours
@@ -173,10 +175,10 @@ module cuwb_fp_eval
   logic                                   div_valid;
   logic        [         8:0]             div_quo;
   logic                                   enc_valid;
-  logic        [    NTAP-1:0]             enc_bits;
+  logic        [    SPAN-1:0]             enc_bits;
   logic                                   enc_out_valid;
   logic                                   enc_found;
-  logic        [   TAP_W-1:0]             enc_index;
+  logic        [   IDX_W-1:0]             enc_index;
 
   assign no_fp = peak_below_r || !found_r;
   assign step  = clamp_r ? SUBTAP_W'(HALF_TAP) : SUBTAP_W'(div_quo);
@@ -263,7 +265,7 @@ module cuwb_fp_eval
         bin_rank_r <= rank_r - bin_lo_r;
       end
       ST_NOISE_WAIT: begin
-        noise_r <= (bin_cnt_r == '0) ? '0 : {1'b0, bin_r, div_quo};
+        noise_r <= (bin_cnt_r == '0) ? '0 : CODE_W'({bin_r, div_quo});
       end
       default: ;
     endcase
@@ -271,11 +273,11 @@ module cuwb_fp_eval
 
   // runs of run_len pairs at or above the threshold, starting at or before the peak
   always_comb begin
-    for (int i = 0; i < NTAP; i++) begin
-      run_nxt[i] = TAP_W'(i) <= i_peak_idx;
+    for (int i = 0; i < SPAN; i++) begin
+      run_nxt[i] = IDX_W'(i) <= i_peak_idx;
       for (int k = 0; k < RUN_MAX; k++) begin
         if (k < int'(i_cfg.run_len)) begin
-          run_nxt[i] = run_nxt[i] && (i + k < NTAP) && above_r[(i+k)%NTAP];
+          run_nxt[i] = run_nxt[i] && (i + k < SPAN) && above_r[(i+k)%SPAN];
         end
       end
     end
@@ -284,8 +286,8 @@ module cuwb_fp_eval
   // local maximum candidates, from the finished span
   always_ff @(posedge i_clk) begin
     if (state_r == ST_RANK) begin
-      for (int i = 0; i < NTAP; i++) begin
-        if (i == NTAP - 1 || SPAN_W'(i + 1) == i_span_len) begin
+      for (int i = 0; i < SPAN; i++) begin
+        if (i == SPAN - 1 || SPAN_W'(i + 1) == i_span_len) begin
           desc_r[i] <= 1'b1;
         end else begin
           desc_r[i] <= i_span[i+1] <= i_span[i];
@@ -301,7 +303,7 @@ module cuwb_fp_eval
         thr_r <= (thr_noise_r > thr_peak_r) ? thr_noise_r : thr_peak_r;
       end
       ST_ABOVE: begin
-        for (int i = 0; i < NTAP; i++) begin
+        for (int i = 0; i < SPAN; i++) begin
           above_r[i] <= SPAN_W'(i) < i_span_len && pair[i] >= thr_r;
         end
         peak_below_r <= i_peak < thr_r;
@@ -316,8 +318,8 @@ module cuwb_fp_eval
         end
       end
       ST_MASK: begin
-        for (int i = 0; i < NTAP; i++) begin
-          cand_r[i] <= desc_r[i] && TAP_W'(i) >= run_idx_r;
+        for (int i = 0; i < SPAN; i++) begin
+          cand_r[i] <= desc_r[i] && IDX_W'(i) >= run_idx_r;
         end
       end
       ST_MAX_WAIT: begin
@@ -330,7 +332,9 @@ module cuwb_fp_eval
   end
 
   // tap-pair powers, built while the noise floor is found
-  cuwb_fp_pair u_pair (
+  cuwb_fp_pair #(
+      .SPAN(SPAN)
+  ) u_pair (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_order   (state_r == ST_RANK),
@@ -344,9 +348,9 @@ module cuwb_fp_eval
   always_ff @(posedge i_clk) begin
     case (state_r)
       ST_READ: begin
-        left_r  <= (fp_idx_r == '0) ? '0 : i_span[fp_idx_r-TAP_W'(1)];
+        left_r  <= (fp_idx_r == '0) ? '0 : i_span[fp_idx_r-IDX_W'(1)];
         mid_r   <= i_span[fp_idx_r];
-        right_r <= (fp_idx_r == '1) ? '0 : i_span[fp_idx_r+TAP_W'(1)];
+        right_r <= (fp_idx_r == '1) ? '0 : i_span[fp_idx_r+IDX_W'(1)];
         first_r <= fp_idx_r == '0;
         last_r  <= SPAN_W'(fp_idx_r) + SPAN_W'(1) == i_span_len;
       end
@@ -382,11 +386,11 @@ module cuwb_fp_eval
       end
       ST_POS: begin
         if (no_fp || (first_r && !rising_r)) begin
-          pos_r <= {fp_idx_r, SUBTAP_W'(0)};
+          pos_r <= POS_W'({fp_idx_r, SUBTAP_W'(0)});
         end else if (rising_r) begin
-          pos_r <= {fp_idx_r, SUBTAP_W'(0)} + POS_W'(step);
+          pos_r <= POS_W'({fp_idx_r, SUBTAP_W'(0)}) + POS_W'(step);
         end else begin
-          pos_r <= {fp_idx_r, SUBTAP_W'(0)} - POS_W'(step);
+          pos_r <= POS_W'({fp_idx_r, SUBTAP_W'(0)}) - POS_W'(step);
         end
       end
       default: ;
@@ -533,7 +537,7 @@ module cuwb_fp_eval
   assign enc_bits  = (state_r == ST_RUN_ENC) ? run_r : cand_r;
 
   cuwb_fp_prienc #(
-      .WIDTH(NTAP),
+      .WIDTH(SPAN),
       .GROUP(16)
   ) u_prienc (
       .i_clk  (i_clk),
@@ -545,6 +549,11 @@ module cuwb_fp_eval
       .o_found(enc_found),
       .o_index(enc_index)
   );
+
+  // the encoder takes whole groups of 16 taps and the edge tests need a power of two
+  if (SPAN < 32 || SPAN > NTAP || SPAN != 2 ** IDX_W || BINS < 2 || BINS > 64 || BINS != 2 ** BIN_W) begin : g_size_check
+    $error("cuwb_fp_eval needs a power-of-two SPAN from 32 to %0d and BINS from 2 to 64", NTAP);
+  end
 
   // results
   always_ff @(posedge i_clk) begin

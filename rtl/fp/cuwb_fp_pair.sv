@@ -1,10 +1,11 @@
 module cuwb_fp_pair
   import cuwb_pkg::*;
 #(
+    parameter  int SPAN    = NTAP,
     localparam int CODE_W  = 16,
     localparam int MANT_W  = 10,
     localparam int EXP_W   = CODE_W - MANT_W,
-    localparam int SPAN_W  = TAP_W + 1,
+    localparam int SPAN_W  = $clog2(SPAN) + 1,
     localparam int SHIFT_W = 4,
     localparam int SUM_W   = MANT_W + 2
 ) (
@@ -12,17 +13,17 @@ module cuwb_fp_pair
     input  logic                          i_rst_n,
     input  logic                          i_order,
     input  logic                          i_add,
-    input  logic [  NTAP-1:0][CODE_W-1:0] i_span,
+    input  logic [  SPAN-1:0][CODE_W-1:0] i_span,
     input  logic [SPAN_W-1:0]             i_span_len,
-    output logic [  NTAP-1:0][CODE_W-1:0] o_pair
+    output logic [  SPAN-1:0][CODE_W-1:0] o_pair
 );
 
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(MANT_W + 1);
 
-  logic [NTAP-1:0][ CODE_W-1:0] next;
-  logic [NTAP-1:0]              swap_r;
-  logic [NTAP-1:0][SHIFT_W-1:0] shift_r;
-  logic [NTAP-1:0][ CODE_W-1:0] pair_r;
+  logic [SPAN-1:0][ CODE_W-1:0] next;
+  logic [SPAN-1:0]              swap_r;
+  logic [SPAN-1:0][SHIFT_W-1:0] shift_r;
+  logic [SPAN-1:0][ CODE_W-1:0] pair_r;
 
   function automatic logic [EXP_W-1:0] code_shift(input logic [EXP_W-1:0] exponent);
     code_shift = (exponent == '0) ? '0 : exponent - EXP_W'(1);
@@ -34,8 +35,8 @@ module cuwb_fp_pair
 
   // neighbour past the span end counts as zero
   always_comb begin
-    for (int i = 0; i < NTAP; i++) begin
-      if (i == NTAP - 1 || SPAN_W'(i + 1) >= i_span_len) begin
+    for (int i = 0; i < SPAN; i++) begin
+      if (i == SPAN - 1 || SPAN_W'(i + 1) >= i_span_len) begin
         next[i] = '0;
       end else begin
         next[i] = i_span[i+1];
@@ -46,7 +47,7 @@ module cuwb_fp_pair
   // order and alignment
   always_ff @(posedge i_clk) begin
     if (i_order) begin
-      for (int i = 0; i < NTAP; i++) begin
+      for (int i = 0; i < SPAN; i++) begin
         logic [EXP_W-1:0] own;
         logic [EXP_W-1:0] other;
         logic [EXP_W-1:0] diff;
@@ -62,7 +63,7 @@ module cuwb_fp_pair
   // aligned add and repack
   always_ff @(posedge i_clk) begin
     if (i_add) begin
-      for (int i = 0; i < NTAP; i++) begin
+      for (int i = 0; i < SPAN; i++) begin
         logic [CODE_W-1:0] hi;
         logic [CODE_W-1:0] lo;
         logic [ SUM_W-1:0] sum;
@@ -85,11 +86,11 @@ module cuwb_fp_pair
   assign o_pair = pair_r;
 
 `ifndef SYNTHESIS
-  function automatic logic covers(input logic [NTAP-1:0][CODE_W-1:0] pair,
-                                  input logic [NTAP-1:0][CODE_W-1:0] own,
-                                  input logic [NTAP-1:0][CODE_W-1:0] other);
+  function automatic logic covers(input logic [SPAN-1:0][CODE_W-1:0] pair,
+                                  input logic [SPAN-1:0][CODE_W-1:0] own,
+                                  input logic [SPAN-1:0][CODE_W-1:0] other);
     covers = 1'b1;
-    for (int i = 0; i < NTAP; i++) begin
+    for (int i = 0; i < SPAN; i++) begin
       covers &= pair[i] >= own[i] && pair[i] >= other[i];
     end
   endfunction

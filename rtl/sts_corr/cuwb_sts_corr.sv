@@ -1,6 +1,8 @@
 module cuwb_sts_corr
   import cuwb_pkg::*;
-(
+#(
+    parameter int LANES = STS_LANES
+) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
@@ -18,7 +20,7 @@ module cuwb_sts_corr
     output logic      o_idle
 );
 
-  localparam int SLOTS = STS_LANES / 2;
+  localparam int SLOTS = LANES / 2;
   localparam int ENTRIES = PULSE_SPACING;
   localparam int ENTRY_W = $clog2(PULSE_SPACING);
   localparam int SLOT_W = $clog2(SLOTS);
@@ -95,10 +97,10 @@ module cuwb_sts_corr
   logic [1:0] last_bank_r;
   logic [1:0] release_bank;
 
-  acc_cplx_t lane_acc[STS_LANES][2][ENTRIES];
-  logic lane_written[STS_LANES][2][ENTRIES];
-  logic [STS_LANES-1:0] lane_wr_en;
-  logic [STS_LANES-1:0] lane_wr_bank;
+  acc_cplx_t lane_acc[LANES][2][ENTRIES];
+  logic lane_written[LANES][2][ENTRIES];
+  logic [LANES-1:0] lane_wr_en;
+  logic [LANES-1:0] lane_wr_bank;
 
   logic [SLOT_W+1:0] rd_lane;
   acc_cplx_t rd_acc_r[ENTRIES];
@@ -257,8 +259,8 @@ module cuwb_sts_corr
     end
   end
 
-  // lane s*16 + k owns taps 16k + 2i + s
-  for (genvar lane = 0; lane < STS_LANES; lane++) begin : g_lane
+  // lane s * SLOTS + k owns taps 16k + 2i + s
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int SLOT = lane % SLOTS;
     localparam int SIDE = lane / SLOTS;
 
@@ -348,7 +350,7 @@ module cuwb_sts_corr
   assign o_idle          = !armed_r;
 
   // bank read, lane and bank first, then the entry
-  assign rd_lane         = {i_bank_rd.bank, i_bank_rd.tap[0], i_bank_rd.tap[TAP_W-1:ENTRY_W+1]};
+  assign rd_lane         = {i_bank_rd.bank, i_bank_rd.tap[0], i_bank_rd.tap[ENTRY_W+SLOT_W:ENTRY_W+1]};
 
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -380,13 +382,18 @@ module cuwb_sts_corr
     assign o_bank_rd_data = delay_r[BANK_RD_LAT-3];
   end
 
+  // the window is one run of 16-tap slot groups addressed by the tap field
+  if (SLOTS < 2 || SLOTS != 2 ** SLOT_W || LANES * ENTRIES > NTAP) begin : g_lanes_check
+    $error("cuwb_sts_corr needs a power-of-two LANES from 4 up to %0d", NTAP / ENTRIES);
+  end
+
 `ifndef SYNTHESIS
   localparam logic signed [SMP_W-1:0] LIMIT = SMP_W'(SMP_LIMIT);
 
-  logic [STS_LANES-1:0] bad_write;
+  logic [LANES-1:0] bad_write;
 
   always_comb begin
-    for (int lane = 0; lane < STS_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       bad_write[lane] = lane_wr_en[lane] && handed_r[lane_wr_bank[lane]];
     end
   end
