@@ -86,7 +86,7 @@ synth: tools
 # 40,000 cells takes about 12 GB; the large units take their reduced sizes
 # from PNR_PARAMS_<unit> in syn/config.mk
 PNR_UNITS ?= cuwb_sts_feed cuwb_csr cuwb_sfd
-PNR_REDUCED_UNITS := cuwb_fe cuwb_acq cuwb_sts_corr cuwb_seg_comb cuwb_fp
+PNR_REDUCED_UNITS := cuwb_acq cuwb_sts_corr cuwb_fp
 PNR_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-pnr
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0 \
@@ -96,7 +96,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Make
 pnr: tools
 	@for unit in $(PNR_UNITS); do \
 	  mkdir -p $(PNR_WORK)/$$unit; \
-	  echo "pnr: $$unit, log in $(PNR_WORK)/$$unit/flow.log"; \
+	  sizes="$$($(call PNR_FLOW,$$unit) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
+	  echo "pnr: $$unit$${sizes:+ at $$sizes}, log in $(PNR_WORK)/$$unit/flow.log"; \
 	  TMPDIR=/tmp $(call PNR_FLOW,$$unit) > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "pnr: $$unit flow failed"; \
 	done
 	$(MAKE) --no-print-directory pnr-report

@@ -167,3 +167,58 @@ raised against it later. The fixes are part of the design:
   SFD match, so the STS window never waits for a pass in progress.
 
 ``doc/design_review.rst`` lists every finding with its test.
+
+Layout sizes
+------------
+
+The stock OpenROAD flow routes about 30,000 ASAP7 cells in an hour and needs
+18 GB for 60,000. A unit that synthesizes past 40,000 cells is therefore laid
+out at reduced sizes, which are parameters of its own top module. Every such
+parameter defaults to the size of the block, so the block, its tests and
+``make synth`` always use the full sizes. The layout sizes are set once, as
+``PNR_PARAMS_<unit>`` in ``syn/config.mk``, and ``make pnr`` hands them to the
+flow as top-level parameters (``VERILOG_TOP_PARAMS``). ``make synth
+SYN_DESIGN=<unit> SYN_REDUCED=1`` synthesizes a unit at the same sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameter
+     - Block
+     - Layout
+   * - ``cuwb_acq``
+     - ``LANES`` (correlator lanes and fold banks)
+     - 64
+     - 4
+   * - ``cuwb_acq``
+     - ``SYMBOL_MAX`` (longest symbol in samples)
+     - 1,024
+     - 64
+   * - ``cuwb_sts_corr``
+     - ``LANES`` (MAC lanes, eight window taps each)
+     - 32
+     - 4
+   * - ``cuwb_fp``
+     - ``SPAN`` (search span in taps)
+     - 256
+     - 32
+   * - ``cuwb_fp``
+     - ``BINS`` (noise histogram bins)
+     - 64
+     - 16
+
+A reduced unit keeps every submodule and pipeline stage, and at least two
+lanes, so its critical paths are those of the block. Ports keep the widths of
+the block. ``make pnr-lint`` runs every reduced unit through Verilator, slang
+and the elaboration checks of ``make elab``. The reduced units are not
+simulated, because a configuration past their sizes (a longer symbol, for
+example) is outside their range.
+
+``cuwb_fe`` and ``cuwb_seg_comb`` take no layout parameters, because no size
+moves their cell count much. Their cells are fixed-width arithmetic at two
+samples or one tap per cycle. The interferer detector alone holds 20
+multipliers at the sample rate, and the combiner holds four 24 x 28-bit
+products, the power squares and a 15-step CORDIC. In ``cuwb_acq`` the carrier loop (alias check,
+strongest-lag list, inner product and NCO update) keeps its full width, so
+the unit stays above 40,000 cells even at four lanes.

@@ -26,13 +26,11 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Layout sizes of the units past 40,000 cells, as top-level parameters of each
-# unit. They apply only with REDUCED_SIZES set to 1, which make pnr does, so
-# make synth always builds the full design.
-PNR_PARAMS_cuwb_fe =
+# unit. They apply only with REDUCED_SIZES set to 1, which make pnr does and
+# make synth does with SYN_REDUCED=1, so the full design is built otherwise.
 PNR_PARAMS_cuwb_acq = LANES 4 SYMBOL_MAX 64
 PNR_PARAMS_cuwb_sts_corr = LANES 4
-PNR_PARAMS_cuwb_seg_comb =
-PNR_PARAMS_cuwb_fp = SPAN 64
+PNR_PARAMS_cuwb_fp = SPAN 32 BINS 16
 ifeq ($(REDUCED_SIZES),1)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
 endif
