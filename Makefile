@@ -83,8 +83,8 @@ synth: tools
 	done
 
 # layout on ASAP7 with the stock flow, one unit at a time because a route of
-# 40,000 cells takes about 12 GB; the large units take their reduced sizes
-# from PNR_PARAMS_<unit> in syn/config.mk
+# 40,000 cells takes about 12 GB. Large units take their layout sizes from
+# PNR_PARAMS_<unit> in syn/config.mk.
 PNR_UNITS ?= cuwb_sts_feed cuwb_csr cuwb_sfd
 PNR_REDUCED_UNITS := cuwb_acq cuwb_sts_corr cuwb_fp
 PNR_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-pnr
