@@ -209,8 +209,10 @@ SYN_DESIGN=<unit> SYN_REDUCED=1`` synthesizes a unit at the same sizes.
      - 16
 
 A reduced unit keeps every submodule and pipeline stage, and at least two
-lanes, so its critical paths are those of the block. Ports keep the widths of
-the block. ``make pnr-lint`` runs every reduced unit through Verilator, slang
+lanes. Only counts of lanes, banks, rows, taps and bins change, and the ports
+keep the widths of the block. Paths whose depth follows a count, such as the
+bank read multiplexer of ``cuwb_sts_corr``, are therefore shorter than in the
+block. ``make pnr-lint`` runs every reduced unit through Verilator, slang
 and the elaboration checks of ``make elab``. The reduced units are not
 simulated, because a configuration past their sizes (a longer symbol, for
 example) is outside their range.
