@@ -72,12 +72,12 @@ SYN_UNITS := u_fe u_acq u_sfd u_sts_feed u_sts_corr u_seg_comb u_fp u_csr
 synth: tools
 	@mkdir -p $(SYN_WORK) $(BUILD)/syn
 	TMPDIR=/tmp $(SYN_FLOW) synth
-	grep -E "Number of cells|Chip area for top module" $(SYN_WORK)/reports/asap7/cuwb/base/synth_stat.txt | tail -2 \
-	  | tee $(BUILD)/syn/$(SYN_DESIGN).txt
+	grep -E "^ +[0-9]+ +[0-9.Ee+-]+ +cells$$|Number of cells|Chip area for (top )?module|sequential elements" \
+	  $(SYN_WORK)/reports/asap7/cuwb/base/synth_stat.txt | tee $(BUILD)/syn/$(SYN_DESIGN).txt
 	for corner in WC BC; do \
 	  libs=$$($(SYN_FLOW) CORNER=$$corner print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
 	  LIB_FILES="$$libs" NETLIST=$(SYN_RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
-	    CORNER_NAME=$$corner DESIGN_NAME=$(SYN_DESIGN) UNITS="$(SYN_UNITS)" \
+	    CORNER_NAME=$$corner DESIGN_NAME=$(SYN_DESIGN) UNITS="$(if $(filter cuwb_top,$(SYN_DESIGN)),$(SYN_UNITS))" \
 	    sta -no_init -exit syn/report.tcl 2>&1 | grep -v '^Warning' | tee -a $(BUILD)/syn/$(SYN_DESIGN).txt; \
 	done
 

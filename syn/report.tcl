@@ -9,12 +9,26 @@ read_sdc $::env(SDC_FILE)
 # the reset is one unbuffered net until placement, so its paths are left to the layout
 set_false_path -from [get_ports i_rst_n]
 
+proc worst_path {delay ends} {
+  set paths [find_timing_paths -to $ends -path_delay $delay -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return "no path"
+  }
+  set path [lindex $paths 0]
+  return "[format %.1f [get_property $path slack]] ps at [get_full_name [get_property $path endpoint]]"
+}
+
 set flops [all_registers -cells]
+set data_pins [all_registers -data_pins]
 puts "corner: $::env(CORNER_NAME)"
 puts "sequential cells: [llength $flops]"
 
-puts "worst setup path per unit"
-set data_pins [all_registers -data_pins]
+# register endpoints include input ports captured by flops
+puts "worst setup, register endpoints: [worst_path max $data_pins]"
+puts "worst setup, output ports: [worst_path max [all_outputs]]"
+puts "worst hold, register endpoints: [worst_path min $data_pins]"
+puts "worst hold, output ports: [worst_path min [all_outputs]]"
+
 foreach unit $::env(UNITS) {
   set ends {}
   foreach pin $data_pins {
@@ -26,8 +40,7 @@ foreach unit $::env(UNITS) {
     puts "$unit: no register endpoints"
     continue
   }
-  set path [find_timing_paths -to $ends -path_delay max -group_path_count 1]
-  puts "$unit: [llength $ends] endpoints, worst slack [format %.1f [get_property [lindex $path 0] slack]] ps at [get_full_name [get_property [lindex $path 0] endpoint]]"
+  puts "$unit: [llength $ends] endpoints, worst setup [worst_path max $ends]"
 }
 
 report_checks -path_delay max -group_path_count 3 -format end
