@@ -67,6 +67,7 @@ module cuwb_fe_blank_dc
   end
 
   // dc removal
+  logic [3:0] dc_shift_r;
   logic signed [DC_ACC_W-1:0] acc_r[2];
   logic signed [DC_ACC_W-1:0] acc_nxt[2];
   logic signed [DC_ACC_W-1:0] est[2];
@@ -80,7 +81,7 @@ module cuwb_fe_blank_dc
   for (genvar c = 0; c < 2; c++) begin : g_component
     logic signed [DC_ACC_W-1:0] acc_sum;
 
-    assign est[c] = acc_r[c] >>> i_dc_shift;
+    assign est[c] = acc_r[c] >>> dc_shift_r;
 
     assign y0_nxt[c] = Y_W'(4 * Y_W'(x0_r[c]) - Y_W'(est[c]));
     assign y1_nxt[c] = Y_W'(4 * Y_W'(x1_r[c]) - Y_W'(est[c]));
@@ -105,6 +106,13 @@ module cuwb_fe_blank_dc
     end
   end
 
+  // The shift comes from a register, one cycle behind the configuration, to
+  // keep the configuration port out of the accumulator loop. The active set
+  // changes only with arm, which clears the accumulator and the valid.
+  always_ff @(posedge i_clk) begin
+    dc_shift_r <= i_dc_shift;
+  end
+
   always_ff @(posedge i_clk) begin
     acc_r      <= acc_nxt;
     dc_blank_r <= blank_r;
@@ -123,6 +131,9 @@ module cuwb_fe_blank_dc
 
 `ifndef SYNTHESIS
   // checks
+  a_dc_shift_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blank_valid_r |-> dc_shift_r == i_dc_shift);
+
   for (genvar c = 0; c < 2; c++) begin : g_check
     a_est_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
