@@ -49,10 +49,18 @@ include dv/mutants.mk
 include dv/formal/formal.mk
 include dv/tb/coverage.mk
 
+# The testbenches are built with coverage, so that make coverage can take
+# over the data of these runs. The unit testbenches build and run while the
+# top-level testbench builds, and every part runs even when an earlier one
+# fails.
+TEST_VFLAGS = TB_COV_VFLAGS='$(COV_VFLAGS)' UNIT_COV_VFLAGS='$(COV_VFLAGS)'
+
 test: tools
-	$(MAKE) test-unit
-	$(MAKE) test-top
-	$(MAKE) accuracy-ci
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j4 test-unit tb-build $(TEST_VFLAGS) || status=1; \
+	$(MAKE) --no-print-directory test-top $(TEST_VFLAGS) || status=1; \
+	$(MAKE) --no-print-directory accuracy-ci $(TEST_VFLAGS) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -21,6 +21,9 @@ accuracy: $(ACC_DEPS)
 	$(ACC_RUN) --suite full --engine $(ACC_ENGINE) --jobs $(ACC_JOBS) --kinds "$(ACC_KINDS)" \
 	  --out $(ACC_BUILD)/full-$(ACC_ENGINE)$(if $(ACC_KINDS),-$(subst $(comma),-,$(ACC_KINDS)))$(if $(filter-out 0,$(ACC_PPM_MAX)),-ppm$(ACC_PPM_MAX))
 
-# fixed seeds, part of make test
+# Fixed seeds, part of make test. There the testbench is built with coverage
+# and writes coverage.dat into its working folder at the end of every run, so
+# the subset runs inside a build folder of its own.
 accuracy-ci: $(ACC_DEPS)
-	$(ACC_RUN) --suite ci --jobs $(ACC_CI_JOBS) --out $(ACC_BUILD)/ci
+	@mkdir -p $(ACC_BUILD)/ci-work
+	cd $(ACC_BUILD)/ci-work && $(ACC_RUN) --suite ci --jobs $(ACC_CI_JOBS) --out $(abspath $(ACC_BUILD))/ci

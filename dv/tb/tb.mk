@@ -6,6 +6,13 @@ TB_RUN := $(TB_BUILD)/run
 TB_PYTHON ?= python3
 TB_JOBS ?= 2
 TB_EXTRA_VFLAGS ?=
+TB_OPT ?= -O2
+TB_COV_VFLAGS ?=
+TB_OBJCACHE ?= $(shell command -v ccache)
+
+# ccache accepts the precompiled header of a Verilator build only with this
+# sloppiness
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 TB_RTL_F ?= rtl/cuwb.f
 TB_SRC := dv/tb/cuwb_tb_if.sv dv/tb/cuwb_tb_pkg.sv dv/tb/cuwb_tb.sv
@@ -26,7 +33,14 @@ TB_RAND_FIRST ?= 1
 TB_RAND_BUDGET ?= 64
 TB_RAND_SEEDS := $(shell seq $(TB_RAND_FIRST) $$(( $(TB_RAND_FIRST) + $(TB_RAND_COUNT) - 1 )))
 TB_RAND_NAMES := $(addprefix rand_,$(TB_RAND_SEEDS))
-TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix /result,$(TB_NAMES) $(TB_RAND_NAMES)))
+TB_CHAN_SRC := $(sort $(wildcard $(TB_ROOT)/dv/chan/*.py))
+
+# The longest cases start first, so that none of them is left running alone
+# at the end of a parallel run.
+TB_LONG := los_l31_d4_gap_max los_l31_d4_seg256_full mp_l127_d4_ppm_m40_psr64_rx_timeout \
+  los_l31_d4_ppm_p40_seg4_long los_l31_d4_ppm_m40_seg4_long mp_l127_d4_ppm_m40_psr312
+TB_ORDER := $(filter $(TB_LONG),$(TB_NAMES)) $(TB_RAND_NAMES) $(filter-out $(TB_LONG),$(TB_NAMES))
+TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix /result,$(TB_ORDER)))
 
 # the register header is checked against the map and against the reset
 # values and write masks that this case reads back
@@ -37,19 +51,36 @@ TB_CHECKS := $(TB_NAMES) $(TB_RAND_NAMES) regs_check
 # SYMRSVDWORD only reports that Verilator renames the ctrl_t field abort. The
 # unique x-assign and x-initial options let +verilator+rand+reset+2 randomise
 # every register at time zero.
-TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --build-jobs $(TB_JOBS) \
+TB_VFLAGS := --binary --timing --assert \
   --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
-  --top-module cuwb_tb -Idv/tb -Mdir $(TB_OBJ) -o Vcuwb_tb \
-  -CFLAGS "-O2 -I$(TB_ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
+  --top-module cuwb_tb -Idv/tb -Mdir $(TB_OBJ) -o Vcuwb_tb --output-groups 0 \
+  -CFLAGS "-I$(TB_ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  $(TB_COV_VFLAGS) $(TB_EXTRA_VFLAGS)
+TB_FLAGS := $(TB_BUILD)/vflags
+
+# Every case leaves a stamp of the binary, its case file, the channel model and
+# the draw budget, so that make coverage can tell whose data it finds.
+TB_STAMP = { cat $(TB_BUILD)/build-id; cat $(1) $(TB_CHAN_SRC) | md5sum; echo "budget $(TB_RAND_BUDGET)"; }
 
 .PHONY: tb-build test-top tb-force
 
 tb-build: $(TB_BIN)
 
+# a change of options rebuilds the testbench as a change of source does
+ifneq ($(file <$(TB_FLAGS)),$(TB_VFLAGS))
+$(TB_BIN): tb-force
+endif
+
+# With --output-groups 0 every generated file is compiled on its own, so
+# ccache recompiles only the files that a change of RTL touches.
 $(TB_BIN): $(TB_DEPS) $(TB_MODEL_SRC)
 	@mkdir -p $(TB_OBJ)
-	cd $(TB_ROOT) && verilator $(TB_VFLAGS) -f $(TB_RTL_F) $(TB_SRC) $(TB_MODEL_SRC) > $(TB_BUILD)/build.log 2>&1 \
+	@rm -f $(TB_BUILD)/build-id
+	cd $(TB_ROOT) && verilator $(TB_VFLAGS) -j $(TB_JOBS) --build-jobs $(TB_JOBS) $(if $(TB_OBJCACHE),-MAKEFLAGS "OBJCACHE=$(TB_OBJCACHE)") \
+	  -f $(TB_RTL_F) $(TB_SRC) $(TB_MODEL_SRC) > $(TB_BUILD)/build.log 2>&1 \
 	  || { rm -f $(TB_BIN); grep -E '^%(Error|Warning)' $(TB_BUILD)/build.log | head -40; tail -5 $(TB_BUILD)/build.log; exit 1; }
+	@echo '$(TB_VFLAGS)' > $(TB_FLAGS)
+	@md5sum < $(TB_BIN) | cut -d' ' -f1 > $(TB_BUILD)/build-id
 
 # A case that cannot generate, build or finish is recorded as failed, so the
 # summary below still counts it.
@@ -61,6 +92,7 @@ $(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
 	elif ! $(TB_PYTHON) $(TB_ROOT)/dv/chan/cuwb_chan.py $< $(TB_RUN)/$*/stim > $(TB_RUN)/$*/chan.log 2>&1; then \
 	  echo "FAIL $* seed $$seed: channel model failed" > $@; \
 	else \
+	  $(call TB_STAMP,$<) > $(TB_RUN)/$*/stamp; \
 	  $(TB_BIN) +case=$< +stim=$(TB_RUN)/$*/stim +name=$* +seed=$$seed +reg_dump=$(TB_RUN)/$*/regs_dump.txt \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$(TB_RUN)/$*/coverage.dat \
 	    > $(TB_RUN)/$*/sim.log 2>&1 || true; \
@@ -88,6 +120,7 @@ $(TB_RUN)/rand_%/result: tb-force
 	  { grep '^RESULT FAIL' $$dir/draw.log | sed 's/^RESULT //' | grep . || echo "FAIL rand_$* draw $*: no packet drawn"; } > $@; \
 	else \
 	  seed=$$(awk '$$1 == "seed" { print $$2 }' $$dir/case.txt); \
+	  $(call TB_STAMP,) > $$dir/stamp; \
 	  if ! $(TB_PYTHON) $(TB_ROOT)/dv/chan/cuwb_chan.py $$dir/case.txt $$dir/stim > $$dir/chan.log 2>&1; then \
 	    echo "FAIL rand_$* draw $*: channel model failed" > $@; \
 	  else \

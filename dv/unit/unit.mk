@@ -19,34 +19,49 @@ UNIT_MODEL_HDR := $(wildcard $(UNIT_ROOT)/dv/model/*.h)
 UNIT_MODEL_OBJ := $(patsubst $(UNIT_ROOT)/dv/model/%.cpp,$(UNIT_BUILD)/model/%.o,$(UNIT_MODEL_SRC))
 UNIT_MODEL_LIB := $(UNIT_BUILD)/model/libunit_model.a
 
+UNIT_COV_VFLAGS ?=
+UNIT_OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+
 # Lint and style warnings belong to make lint. The unique x-assign and
 # x-initial options let +verilator+rand+reset+2 randomise every register.
 # The runs take seconds, so the C++ is built at -O1 to keep the builds short.
-UNIT_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) --build-jobs $(UNIT_JOBS) \
+UNIT_VFLAGS := --binary --timing --assert --output-groups 0 \
   --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
   -CFLAGS "-std=c++17" \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(UNIT_COV_VFLAGS)
+UNIT_BUILD_FLAGS := -j $(UNIT_JOBS) --build-jobs $(UNIT_JOBS) $(if $(UNIT_OBJCACHE),-MAKEFLAGS "OBJCACHE=$(UNIT_OBJCACHE)")
 
 UNIT_BIN = $(UNIT_BUILD)/$(1)/obj/Vtb_$(1)
+UNIT_FLAGS = $(UNIT_BUILD)/$(1)/vflags
+# the binary and the seed of a unit run, which make coverage compares
+UNIT_STAMP = { cat $(UNIT_BUILD)/$(1)/build-id; echo "seed $(UNIT_SEED_$(1))"; }
 
 .PHONY: test-unit test-unit-acq test-unit-sts_corr test-unit-fp unit-force
 
 $(UNIT_BUILD)/model/%.o: $(UNIT_ROOT)/dv/model/%.cpp $(UNIT_MODEL_HDR)
 	@mkdir -p $(UNIT_BUILD)/model
-	g++ -O1 -std=c++17 -I$(UNIT_ROOT)/dv/model -c $< -o $@
+	$(UNIT_OBJCACHE) g++ -O1 -std=c++17 -I$(UNIT_ROOT)/dv/model -c $< -o $@
 
 $(UNIT_MODEL_LIB): $(UNIT_MODEL_OBJ)
 	rm -f $@
 	ar rcs $@ $^
 
 define UNIT_RULES
+ifneq ($$(file <$(call UNIT_FLAGS,$(1))),$(UNIT_VFLAGS))
+$(call UNIT_BIN,$(1)): unit-force
+endif
+
 $(call UNIT_BIN,$(1)): $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/*) $(wildcard $(UNIT_ROOT)/rtl/$(1)/*) \
     $(addprefix $(UNIT_ROOT)/,$(UNIT_COMMON) $(UNIT_PKG) $(call UNIT_BIND,$(1))) $(UNIT_MODEL_LIB)
 	@mkdir -p $(UNIT_BUILD)/$(1)/obj
-	cd $(UNIT_ROOT) && verilator $(UNIT_VFLAGS) --top-module tb_$(1) -Mdir $(UNIT_BUILD)/$(1)/obj -o Vtb_$(1) \
+	@rm -f $(UNIT_BUILD)/$(1)/build-id
+	cd $(UNIT_ROOT) && verilator $(UNIT_VFLAGS) $(UNIT_BUILD_FLAGS) --top-module tb_$(1) -Mdir $(UNIT_BUILD)/$(1)/obj -o Vtb_$(1) \
 	  $(UNIT_COMMON) $(UNIT_RTL_$(1)) $(UNIT_PKG) $(call UNIT_BIND,$(1)) $(sort $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/*.sv)) $(UNIT_MODEL_LIB) \
 	  > $(UNIT_BUILD)/$(1)/build.log 2>&1 \
 	  || { rm -f $$@; grep -E '^%(Error|Warning)' $(UNIT_BUILD)/$(1)/build.log | head -20; exit 1; }
+	@echo '$(UNIT_VFLAGS)' > $(call UNIT_FLAGS,$(1))
+	@md5sum < $$@ | cut -d' ' -f1 > $(UNIT_BUILD)/$(1)/build-id
 
 # A testbench that does not build, or a run that ends without its summary
 # line, counts as one failure.
@@ -59,8 +74,10 @@ $(UNIT_BUILD)/$(1)/result: unit-force | $(UNIT_MODEL_LIB)
 	  echo "$(1): testbench not built"; echo "0 passed, 1 failed" > $$@; \
 	else \
 	  status=0; \
+	  $(call UNIT_STAMP,$(1)) > $(UNIT_BUILD)/$(1)/stamp; \
 	  cd $(UNIT_ROOT) && timeout 600 $(call UNIT_BIN,$(1)) +seed=$(UNIT_SEED_$(1)) \
-	    +verilator+seed+$(UNIT_SEED_$(1)) +verilator+rand+reset+2 +verilator+error+limit+1000 > $(UNIT_BUILD)/$(1)/sim.log 2>&1 || status=$$$$?; \
+	    +verilator+seed+$(UNIT_SEED_$(1)) +verilator+rand+reset+2 +verilator+error+limit+1000 \
+	    +verilator+coverage+file+$(UNIT_BUILD)/$(1)/coverage.dat > $(UNIT_BUILD)/$(1)/sim.log 2>&1 || status=$$$$?; \
 	  [ $$$$status -ne 124 ] || echo "watchdog: run stopped after 600 s" >> $(UNIT_BUILD)/$(1)/sim.log; \
 	  grep -E '^(MISMATCH|%Error|%Fatal|%Warning)' $(UNIT_BUILD)/$(1)/sim.log | head -20 || true; \
 	  line=$$$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$$$' $(UNIT_BUILD)/$(1)/sim.log | tail -1 || true); \
