@@ -15,6 +15,7 @@ MUT_UNITS ?= fe acq sfd sts_feed sts_corr seg_comb fp csr
 MUT_IDS ?=
 MUT_TIMEOUT ?= 1800
 MUT_JOBS ?= 1
+MUT_BUILD_JOBS ?= 2
 
 .PHONY: mutants-draw mutants
 
@@ -22,4 +23,5 @@ mutants-draw:
 	$(MUT_SCRIPT) draw --seed $(MUT_SEED) --count $(MUT_COUNT) $(if $(wildcard $(MUT_ROOT)/$(MUT_TABLE)),--add)
 
 mutants:
-	$(MUT_SCRIPT) run --units "$(MUT_UNITS)" --ids "$(MUT_IDS)" --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
+	$(MUT_SCRIPT) run --units "$(MUT_UNITS)" --ids "$(MUT_IDS)" --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS) \
+	  --build-jobs $(MUT_BUILD_JOBS)

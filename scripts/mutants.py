@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -171,19 +172,24 @@ def apply(root, row, work):
     unit = row['test'][len('test-unit-'):]
     if row['test'].startswith('test-unit-'):
         listed = [p for p in listed if p.startswith(('rtl/pkg/', 'rtl/common/', f'rtl/{unit}/'))]
-    (work / 'rtl.f').write_text(''.join(f'{work / p}\n' for p in listed))
+    # Only the mutated file is read from the copy. Every other file keeps the
+    # path of the product build, so that Verilator writes the same C++ for it
+    # and ccache does not compile it again.
+    (work / 'rtl.f').write_text(''.join(f'{work / p if p == row.get("file") else p}\n' for p in listed))
     return listed
 
 
-def run_test(root, row, work, timeout):
+def run_test(root, row, work, timeout, jobs):
     test = row['test']
     make = ['make', '-C', str(root), '--no-print-directory']
     log = work / 'test.log'
     if test.startswith('test-unit-'):
         unit = test[len('test-unit-'):]
-        steps = [[test, 'UNIT_COMMON=', f'UNIT_RTL_{unit}=-f {work}/rtl.f', f'UNIT_BUILD={work}/unit']]
+        steps = [[test, 'UNIT_COMMON=', f'UNIT_RTL_{unit}=-f {work}/rtl.f', f'UNIT_BUILD={work}/unit',
+                  f'UNIT_JOBS={jobs}']]
     else:
-        tb = ['-f', 'dv/tb/tb.mk', f'TB_BUILD={work}/tb', f'TB_RTL_F={os.path.relpath(work / "rtl.f", root)}']
+        tb = ['-f', 'dv/tb/tb.mk', f'TB_BUILD={work}/tb', f'TB_RTL_F={os.path.relpath(work / "rtl.f", root)}',
+              f'TB_JOBS={jobs}']
         if test == 'test-top':
             steps = [['test-top'] + tb[2:]]
         else:
@@ -225,27 +231,45 @@ def run(args, root):
         raise SystemExit(f'mutants: more than {MAX_WAIVERS} waivers')
     rows = [r for r in rows if r['unit'] in args.units.split() and (not args.ids or r['id'] in args.ids.split())]
 
-    # every test in use must pass without a mutant, and the top-level cases share one build
+    def group(test):
+        return test if test.startswith('test-unit-') else 'top'
+
+    # Every test in use must pass without a mutant, and the top-level cases
+    # share one build. A row is built only after the baseline build of its
+    # test, whose objects ccache then hands to the row.
+    built = {group(r['test']): threading.Event() for r in rows}
+
     def baseline(tests):
-        work = args.build / f'baseline-{tests[0] if tests[0].startswith("test-unit-") else "top"}'
+        work = args.build / f'baseline-{group(tests[0])}'
         apply(root, {'test': tests[0]}, work)
-        return [(test, run_test(root, {'test': test}, work, args.timeout)) for test in tests]
+        verdicts = []
+        try:
+            for test in tests:
+                verdicts.append((test, run_test(root, {'test': test}, work, args.timeout, args.build_jobs)))
+                built[group(test)].set()
+        finally:
+            built[group(tests[0])].set()
+        return verdicts
 
     def one(row):
+        built[group(row['test'])].wait()
         work = args.build / row['id']
         if apply(root, row, work) is None:
-            return row, 'gone'
-        return row, run_test(root, row, work, args.timeout)
+            return row['id'], 'gone'
+        return row['id'], run_test(root, row, work, args.timeout, args.build_jobs)
 
-    # the rows start while the baselines still run, and a failed baseline overrides their verdicts
+    # The rows start while the baselines still run, the unit rows first
+    # because their baselines build quickly. A failed baseline overrides the
+    # verdicts of its rows.
     tests = sorted({r['test'] for r in rows})
     groups = [[t] for t in tests if t.startswith('test-unit-')]
     groups += [[t for t in tests if not t.startswith('test-unit-')]]
+    ordered = sorted(rows, key=lambda r: group(r['test']) == 'top')
     with ThreadPoolExecutor(args.jobs) as pool:
         baselines = pool.map(baseline, filter(None, groups))
-        results = pool.map(one, rows)
-        broken = {test for group in baselines for test, verdict in group if verdict != 'survived'}
-        results = [(row, 'error' if row['test'] in broken else verdict) for row, verdict in results]
+        verdicts = dict(pool.map(one, ordered))
+        broken = {test for tested in baselines for test, verdict in tested if verdict != 'survived'}
+        results = [(row, 'error' if row['test'] in broken else verdicts[row['id']]) for row in rows]
 
     passed = sum(verdict == 'killed' for _, verdict in results)
     failed = sum(verdict not in ('killed', 'equivalent', 'waived') for _, verdict in results)
@@ -271,6 +295,7 @@ def main():
     running.add_argument('--ids', default='')
     running.add_argument('--timeout', type=int, default=1800)
     running.add_argument('--jobs', type=int, default=1)
+    running.add_argument('--build-jobs', type=int, default=2)
     args = parser.parse_args()
     root = args.root.resolve()
     args.build = (args.build or root / 'build/mutants').resolve()
