@@ -35,9 +35,12 @@ row through these steps:
    the one identical line in the same file is used. If there is none, or more
    than one, the row is reported as gone and is not run.
 #. The line is replaced by the new text with its indentation kept.
-#. A flat file list of the copy is written to ``build/mutants/<id>/rtl.f``.
-   For a unit testbench it holds only ``rtl/pkg``, ``rtl/common`` and the
-   unit's own folder.
+#. A flat file list is written to ``build/mutants/<id>/rtl.f``. It names the
+   mutated file in the copy and every other file at its path in ``rtl/``, so
+   that Verilator writes the same C++ for the unchanged modules as in the
+   baseline build and ccache compiles only the files that the change
+   touches. For a unit testbench the list holds only ``rtl/pkg``,
+   ``rtl/common`` and the unit's own folder.
 #. The test is built against the copy. The Verilator dependency file must
    name the mutated file of the copy, or the row is an error.
 #. The test is run.
@@ -65,7 +68,9 @@ command line.
 Before the rows, every test in use is built and run once on an unmutated
 copy. The top-level cases share one build there. If a test fails without a
 bug, every row of that test is an error, because a failure could not be
-credited to the bug.
+credited to the bug. A row is built only after the baseline build of its
+test has finished, so that the objects of that build are in the ccache, and
+the unit rows run ahead of the top-level ones.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +85,9 @@ credited to the bug.
    * - ``MUT_TIMEOUT``
      - Wall-clock limit in seconds for each build, test or proof step of a row (1,800).
    * - ``MUT_JOBS``
-     - Rows run in parallel (1). Every build uses two jobs of its own.
+     - Rows run in parallel (1).
+   * - ``MUT_BUILD_JOBS``
+     - Jobs of each build (2).
    * - ``MUT_SEED``, ``MUT_COUNT``
      - Seed and row count of ``make mutants-draw``.
 

@@ -167,11 +167,15 @@ only.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench and the three unit
-testbenches with ``--coverage-line --coverage-user``, runs every directed
-case, the random packets of seeds 1 to 48 (``COV_RAND_COUNT``) and the unit
-testbenches on their own seeds, and reads the coverage data files with
-``dv/tb/cov_report.py``. Line and branch points of the files in ``rtl/`` are
+``make coverage`` reads the coverage data of every directed case, the random
+packets of seeds 1 to 48 (``COV_RAND_COUNT``) and the unit testbenches on
+their own seeds with ``dv/tb/cov_report.py``. The testbenches are built with
+``--coverage-line --coverage-user``. ``make test`` builds them the same way,
+and each of its runs leaves its data with a stamp of the binary, the case
+file, the channel model and the draw budget. ``make coverage`` takes over the
+data whose stamp still matches and runs the rest on the same build, which
+after ``make test`` leaves the random packets of seeds 25 to 48. Run alone, it
+builds the testbenches and runs everything. Line and branch points of the files in ``rtl/`` are
 summed over instances, so a source line counts as covered when any instance
 executed it. The target fails when lines or branches are below 90%, when a
 case leaves no coverage data, when an exclusion matches nothing, or when a
