@@ -146,16 +146,67 @@ def fast_sfd(length, rng, tries=400):
     return best[1].astype(np.int64), best[0]
 
 
+# The offset branch of cuwb_chan.receive evaluates every pulse over the span
+# of all paths, most of it outside the pulse support. This evaluates each path
+# only over its own support, with the same expressions, so the samples differ
+# from the original by the order of floating-point additions alone.
+def sparse_receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
+    samples = 2 * total_chips
+    ratio = 1.0 + case["ppm"] * 1e-6
+    reach = 2 * chan.PULSE_HALF_CHIPS + 2
+    out = np.zeros(samples, dtype=complex)
+    for lo in range(0, len(pulse_chips), 2048):
+        chips = pulse_chips[lo:lo + 2048]
+        amps = pulse_amps[lo:lo + 2048]
+        centre = np.round(2 * chips / ratio).astype(np.int64)
+        base = max(0, int(centre.min()) + int(np.floor(delays.min())) - reach)
+        width = min(samples, int(centre.max()) + int(np.ceil(delays.max())) + reach + 1) - base
+        if width <= 0:
+            continue
+        for delay, gain in zip(delays, gains):
+            span = np.arange(int(np.floor(delay)) - reach, int(np.ceil(delay)) + reach + 1)
+            index = centre[:, None] + span[None, :]
+            offset = index * ratio - 2 * chips[:, None]
+            value = amps[:, None] * (chan.pulse_shape((offset - delay) / 2.0) * gain)
+            keep = (index >= 0) & (index < samples)
+            flat = index[keep] - base
+            out[base:base + width] += np.bincount(flat, weights=value[keep].real, minlength=width)
+            out[base:base + width] += 1j * np.bincount(flat, weights=value[keep].imag, minlength=width)
+
+    carrier = np.exp(2j * np.pi * case["ppm"] * 1e-6 * chan.CARRIER_HZ * np.arange(samples) * SAMPLE_NS * 1e-9)
+    return out * carrier
+
+
+# the trial and the final pass receive the same pulses, so the second reuses the first
+class ReceiveCache:
+    def __init__(self, original):
+        self.original = original
+        self.entries = []
+
+    def __call__(self, case, pulse_chips, pulse_amps, delays, gains, total_chips):
+        key = (case["ppm"], total_chips, pulse_chips, pulse_amps, delays, gains)
+        for entry, value in self.entries:
+            if entry[:2] == key[:2] and all(np.array_equal(a, b) for a, b in zip(entry[2:], key[2:])):
+                return value.copy()
+        if case["ppm"] == 0:
+            value = self.original(case, pulse_chips, pulse_amps, delays, gains, total_chips)
+        else:
+            value = sparse_receive(case, pulse_chips, pulse_amps, delays, gains, total_chips)
+        stored = (key[:2] + tuple(np.array(a, copy=True) for a in key[2:]), value.copy())
+        self.entries = (self.entries + [stored])[-4:]
+        return value
+
+
 class Capture:
     def __init__(self):
         self.signal = None
         self.scale = None
 
 
-def run_generate(case, kind, attack, capture):
+def run_generate(case, kind, attack, capture, receive_cache=None):
     pulses = sts_pulse_count(case)
     original_pulses = chan.packet_pulses
-    original_receive = chan.receive
+    original_receive = receive_cache or chan.receive
     original_quantise = chan.quantise
 
     # noise-only packets keep preamble and SFD and send no STS pulse
@@ -216,8 +267,9 @@ def first_path_snr_db(case, truth):
 def generate(case, kind, folder, capture=None):
     # the trial pass measures the noise, so the second lands on the target SNR
     attack = make_attack(case) if kind == "early" else None
+    cache = ReceiveCache(chan.receive)
     trial = dict(case, snr_db=0.0)
-    first = run_generate(trial, kind, attack, None)
+    first = run_generate(trial, kind, attack, None, cache)
     target = FP_SNR_DB
     if kind == "latency":
         target += 15.0
@@ -225,7 +277,7 @@ def generate(case, kind, folder, capture=None):
         target += HOSTILE_SNR_STEP_DB
     snr_db = trial["snr_db"] + target - first_path_snr_db(case, first["truth"])
     final_case = dict(case, snr_db=round(snr_db, 6))
-    result = run_generate(final_case, kind, attack, capture)
+    result = run_generate(final_case, kind, attack, capture, cache)
     chan.write_stimulus(result, folder)
     info = {
         "snr_db": final_case["snr_db"],

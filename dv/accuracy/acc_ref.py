@@ -9,6 +9,9 @@ DC_SHIFT = 10
 TABLE_GAIN = 2047
 TABLE_SCALE = 2048
 
+# chip skipped by the aligner, as written by acc_align
+ALIGN_ABSENT = -(1 << 31)
+
 # cuwb_fp defaults
 QUANTILE = 32
 NOISE_TAPS_FIRST = 192
@@ -50,16 +53,26 @@ def table_rotation(index):
     return (np.round(TABLE_GAIN * np.cos(angle)) - 1j * np.round(TABLE_GAIN * np.sin(angle))) / TABLE_SCALE
 
 
-# the reference takes the table entry the NCO used for every sample, so only quantisation is left
-def float_sts_cir(samples, polarity, win_base, table_index):
+# The reference takes the table entry the NCO used for every sample and the
+# sample the aligner presented for every chip, so only quantisation is left.
+def float_sts_cir(samples, polarity, win_base, table_index, chip_offset):
     pulses = len(polarity)
     sign = np.where(polarity > 0, 1.0, -1.0)
     y = dc_removed(samples)
     taken = min(len(y), len(table_index))
     y = y[:taken] * table_rotation(table_index[:taken])
-    starts = win_base + 16 * np.arange(pulses)
-    index = starts[:, None] + np.arange(STS_TAPS)[None, :]
-    return sign @ y[index]
+
+    # aligned stream index to front-end sample, zero on a skipped chip
+    index = win_base + 16 * np.arange(pulses)[:, None] + np.arange(STS_TAPS)[None, :]
+    chip = index >> 1
+    if chip.max() >= len(chip_offset):
+        raise ValueError("the STS window reaches past the aligned stream")
+    offset = chip_offset[chip]
+    present = offset != ALIGN_ABSENT
+    source = index + np.where(present, offset, 0)
+    if source.max() >= taken:
+        raise ValueError("the STS window reaches past the front-end samples")
+    return sign @ np.where(present, y[source], 0.0)
 
 
 def cir_error_sigma(pulses):

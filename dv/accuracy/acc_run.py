@@ -41,6 +41,24 @@ OUTCOME_CHECKS = ("RES_FLAGS NO_FP", "RES_FLAGS INCONSISTENT", "first path at th
                   "cycles from the last STS chip")
 
 
+def scope(group):
+    """Engine, count, seeds and offsets of a population, for every line that reports on it."""
+    engines = [f"{sum(r.get('engine', 'rtl') == engine for r in group)} {engine}" for engine in ("rtl", "model")
+               if any(r.get("engine", "rtl") == engine for r in group)]
+    kinds = sorted({r["kind"] for r in group}, key=lambda kind: SEED_BASE[kind])
+    seeds = ", ".join(f"{min(r['seed'] for r in group if r['kind'] == kind)} to "
+                      f"{max(r['seed'] for r in group if r['kind'] == kind)}" for kind in kinds)
+    ranges = sorted({r["ppm_max"] for r in group if "ppm_max" in r})
+    largest = max(abs(r["ppm"]) for r in group)
+    if largest == 0 and ranges in ([], [0.0]):
+        offsets = "0 ppm"
+    elif ranges:
+        offsets = f"offsets drawn from +-{'/'.join(f'{v:g}' for v in ranges)} ppm, largest {largest:.2f}"
+    else:
+        offsets = f"offsets up to {largest:.2f} ppm"
+    return f"{' and '.join(engines)}, seeds {seeds}, {offsets}"
+
+
 def parse_sim(text):
     out = {"regs": {}, "mismatch": [], "result": None, "chip0": None, "latency": None}
     for line in text.splitlines():
@@ -128,11 +146,32 @@ def read_fe(path):
     return fe[:, 0] + 1j * fe[:, 1], fe[:, 2]
 
 
-def cir_check(result, capture, model, case, table_index):
+def read_alignment(align, stim, folder):
+    chip_path = os.path.join(folder, "chips.bin")
+    table_path = os.path.join(folder, "table.bin")
+    try:
+        run = subprocess.run([align, stim, chip_path, table_path], capture_output=True, text=True,
+                             timeout=SIM_TIMEOUT_S, check=False)
+        m = re.search(r"chips (\d+) samples (\d+) discarded (\d+) late (\d+)", run.stdout)
+        if run.returncode or not m:
+            raise RuntimeError(f"alignment failed: {(run.stdout + run.stderr).strip()[-200:]}")
+        chips = np.fromfile(chip_path, dtype="<i4").astype(np.int64)
+        table = np.fromfile(table_path, dtype="<u2").astype(np.int64)
+        if len(chips) != int(m.group(1)) or len(table) != int(m.group(2)):
+            raise RuntimeError("alignment files are short")
+        return chips, table, int(m.group(3)) + int(m.group(4))
+    finally:
+        for path in (chip_path, table_path):
+            if os.path.exists(path):
+                os.remove(path)
+
+
+def cir_check(result, capture, model, case, chip_offset, table_index):
     pulses = acc_chan.sts_pulse_count(case)
     polarity = np.asarray(result["polarity"])
     design = np.array([complex(re_, im_) for re_, im_, _ in model["sts"]])
-    reference = acc_ref.float_sts_cir(capture.signal * capture.scale, polarity, model["win_base"], table_index)
+    reference = acc_ref.float_sts_cir(capture.signal * capture.scale, polarity, model["win_base"], table_index,
+                                      chip_offset)
     error = design - reference
     sigma = acc_ref.cir_error_sigma(pulses)
     parts = np.concatenate([error.real, error.imag])
@@ -168,7 +207,8 @@ def run_packet(job):
     stim = os.path.join(folder, "stim")
     case_path = os.path.join(folder, "case.txt")
     fe_path = os.path.join(folder, "fe.bin")
-    record = {"kind": kind, "name": case["name"], "seed": seed, "ppm": job["ppm"]}
+    record = {"kind": kind, "name": case["name"], "seed": seed, "ppm": job["ppm"], "ppm_max": job["ppm_max"],
+              "engine": job["engine"]}
     started = time.time()
 
     try:
@@ -183,7 +223,7 @@ def run_packet(job):
         record["freq_tol"] = int(truth["freq_tol"]) if "freq_tol" in truth else None
 
         command = [job["model"], stim, "--cir", "--trace"]
-        if kind in ("cw", "ranging"):
+        if kind == "cw":
             command += ["--fe", fe_path]
         text = subprocess.run(command, capture_output=True, text=True, timeout=SIM_TIMEOUT_S, check=False).stdout
         model = parse_model(text)
@@ -231,13 +271,19 @@ def run_packet(job):
             record["noise_mean"] = acc_ref.expected_tap_noise(record["noise_rms"], acc_chan.sts_pulse_count(case))
             if model["sts"]:
                 record["tap_power_ratio"] = float(np.mean(powers) / record["noise_mean"])
-        if kind == "ranging" and case["seg_count"] == 1 and not job["ppm"] and record["sat_chips"] == 0 \
-                and model["win_base"]:
-            # a sample the aligner moved has no counterpart in the reference, so such packets are counted apart
-            if model.get("slip", 0) == 0:
-                record["cir"] = cir_check(result, capture, model, final_case, read_fe(fe_path)[1])
-            else:
-                record["cir_slip"] = model["slip"]
+        if kind == "ranging" and case["seg_count"] == 1 and record["sat_chips"] == 0 and model["win_base"] \
+                and len(model["sts"]) == acc_ref.STS_TAPS:
+            # blanking, the notch and a pulse the feed did not deliver are not quantisation
+            try:
+                chip_offset, table_index, undelivered = read_alignment(job["align"], stim, folder)
+                if model.get("notch_pair", -1) >= 0:
+                    record["cir_apart"] = "notch"
+                elif undelivered:
+                    record["cir_apart"] = "pulse"
+                else:
+                    record["cir"] = cir_check(result, capture, model, final_case, chip_offset, table_index)
+            except Exception as error:
+                record["cir_error"] = f"{type(error).__name__}: {error}"
     except Exception as error:  # a packet that cannot run is a failed packet
         record["error"] = f"{type(error).__name__}: {error}"
 
@@ -272,13 +318,13 @@ def target_check(records, kind, target, lines):
 
     # a count short of the full one is no verdict on the target
     if len(group) < FULL_COUNTS[kind]:
-        lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), partial count of "
+        lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%) [{scope(group)}], partial count of "
                      f"{FULL_COUNTS[kind]}, target at least {100 * target:.0f}% not judged: FAIL")
         ok = False
     else:
         ok = fraction >= target
-        lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%), target at least {100 * target:.0f}%: "
-                     f"{'PASS' if ok else 'FAIL'}")
+        lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%) [{scope(group)}], target at least "
+                     f"{100 * target:.0f}%: {'PASS' if ok else 'FAIL'}")
     lines.append(f"  {lost} of the {len(group)} ended without a result and count as misses")
     return ok
 
@@ -292,7 +338,7 @@ def miss_classes(records, lines, kind="ranging"):
     single = sum(sum(v >= 0 for v in r.get("fp_taps_db", [])) == 1 for r in late)
     early = sum(r.get("error_ns") is not None and r["error_ns"] < -1.0 for r in misses)
     near = len(misses) - none - len(late) - early
-    lines.append(f"{kind} misses: {none} without a first path, {len(late)} late by more than 1 ns "
+    lines.append(f"{kind} misses [{scope(misses)}]: {none} without a first path, {len(late)} late by more than 1 ns "
                  f"({single} of them with exactly one tap at the true first path at or above the threshold), "
                  f"{early} early by more than 1 ns, {near} within 1 ns")
 
@@ -307,7 +353,8 @@ def print_misses(records, lines):
                                     f"inconsistent {int(r.get('inconsistent', 0))} latency {r.get('latency')}")
         if "fp_taps_db" in r:
             detail += ", taps at the true first path over the threshold " + " ".join(f"{v:+.1f}" for v in r["fp_taps_db"]) + " dB"
-        lines.append(f"miss {r['kind']} case {r['name']} seed {r['seed']} truth {r.get('truth', 0):.3f} "
+        lines.append(f"miss {r['kind']} case {r['name']} seed {r['seed']} {r['ppm']:+.2f} ppm "
+                     f"{r.get('engine', 'rtl')} truth {r.get('truth', 0):.3f} "
                      f"measured {measured} error {error} ({detail})")
 
 
@@ -324,7 +371,8 @@ def latency_check(records, lines):
         return False
     worst = max(values)
     ok = worst[0] <= LATENCY_MAX and not missing
-    lines.append(f"latency: worst {worst[0]} cycles ({worst[1]}) over {len(values)} packets, "
+    timed = [r for r in records if r.get("latency") is not None and r.get("sfd_ok")]
+    lines.append(f"latency: worst {worst[0]} cycles ({worst[1]}) over {len(values)} packets [{scope(timed)}], "
                  f"limit {LATENCY_MAX}: {'PASS' if ok else 'FAIL'}")
     lines.append(f"  packets with the SFD matched on a wrong symbol, left out: {wrong_symbol}")
     for r in records:
@@ -339,18 +387,23 @@ def cir_property(records, lines):
         lines.append("cir bound: not run, the run has no ranging packets")
         return None
     checked = [r for r in group if "cir" in r]
+    failed = [r for r in group if "cir_error" in r]
+    for r in failed:
+        lines.append(f"cir bound: {r['name']} could not be checked: {r['cir_error']}")
     if not checked:
-        lines.append("cir bound: no packet checked: FAIL")
+        lines.append(f"cir bound: no packet checked of {len(group)} ranging packets [{scope(group)}]: FAIL")
         return False
-    worst = max(r["cir"]["worst_sigmas"] for r in checked)
+    worst = max(checked, key=lambda r: r["cir"]["worst_sigmas"])
     rms = np.mean([r["cir"]["rms_sigmas"] for r in checked])
     differs = [r["name"] for r in checked if any("STS CIR" in m for m in r["mismatch"])]
-    ok = worst <= CIR_SIGMAS and not differs
-    slipped = sum("cir_slip" in r for r in group)
-    lines.append(f"cir bound: {len(checked)} of {len(group)} ranging packets, worst {worst:.2f} sigma (bound {CIR_SIGMAS:.0f}), "
-                 f"rms {rms:.3f} sigma, sigma {checked[0]['cir']['sigma']:.1f}, "
-                 f"design CIR differs from the model in {len(differs)}: {'PASS' if ok else 'FAIL'}")
-    lines.append(f"  left out because the aligner slipped: {slipped}")
+    ok = worst["cir"]["worst_sigmas"] <= CIR_SIGMAS and not differs and not failed
+    lines.append(f"cir bound: {len(checked)} of {len(group)} ranging packets, worst {worst['cir']['worst_sigmas']:.2f} "
+                 f"sigma ({worst['name']}, {worst['ppm']:+.2f} ppm, bound {CIR_SIGMAS:.0f}), rms {rms:.3f} sigma, "
+                 f"sigma {checked[0]['cir']['sigma']:.1f}, design CIR differs from the model in {len(differs)}, "
+                 f"not checked {len(failed)} [{scope(checked)}]: {'PASS' if ok else 'FAIL'}")
+    apart = {reason: sum(r.get("cir_apart") == reason for r in group) for reason in ("notch", "pulse")}
+    lines.append(f"  left out: {sum(r['sat_chips'] > 0 for r in group if 'sat_chips' in r)} with a saturated sample, "
+                 f"{apart['notch']} with the notch enabled, {apart['pulse']} with a pulse not delivered")
     return ok
 
 
@@ -361,7 +414,8 @@ def noise_property(records, lines):
         lines.append("noise estimate: not run, the run has no noise-only packets")
         return None
     if len(group) < 2:
-        lines.append(f"noise estimate: {len(group)} of {total} noise-only packets have a result: FAIL")
+        lines.append(f"noise estimate: {len(group)} of {total} noise-only packets have a result "
+                     f"[{scope([r for r in records if r['kind'] == 'noise'])}]: FAIL")
         return False
     rng = np.random.default_rng(0x5EED)
     ratios = np.array([acc_ref.lin(r["noise_code"])[()] / r["noise_mean"] for r in group])
@@ -378,7 +432,8 @@ def noise_property(records, lines):
     power = [r["tap_power_ratio"] for r in group if "tap_power_ratio" in r]
     order_mean, order_std = acc_ref.order_statistic()
     ok = mean_ok and std_ok and ks <= ks_limit
-    lines.append(f"noise estimate: {n} of {total} packets, mean {ratios.mean():.4f} of the tap power against "
+    lines.append(f"noise estimate: {n} of {total} packets [{scope(group)}], mean {ratios.mean():.4f} of the tap power "
+                 f"against "
                  f"{mean_ref:.4f} +- {3 * std_ref / math.sqrt(n):.4f}, spread {std_ratio:.3f} of {std_ref:.4f}, "
                  f"KS {ks:.4f} (limit {ks_limit:.4f}): {'PASS' if ok else 'FAIL'}")
     lines.append(f"  order statistic alone {order_mean:.4f} +- {order_std:.4f}; "
@@ -395,13 +450,13 @@ def frequency_report(records, args, lines):
     if not args.ppm_max or not drawn:
         return
     if not group:
-        lines.append(f"RES_FREQ: none of the {len(drawn)} packets has a result")
+        lines.append(f"RES_FREQ: none of the {len(drawn)} packets has a result [{scope(drawn)}]")
         return
     tolerance = group[0]["freq_tol"]
     errors = np.array([abs(r["res_freq"] - r["freq_inc"]) for r in group])
     within = int(np.sum(errors <= tolerance))
     lines.append(f"RES_FREQ within {tolerance} LSB of the true offset in {within} of {len(group)} packets with a "
-                 f"result ({100 * within / len(group):.2f}%, {len(drawn) - len(group)} without a result), "
+                 f"result [{scope(group)}] ({100 * within / len(group):.2f}%, {len(drawn) - len(group)} without a result), "
                  f"median error {np.median(errors):.1f} LSB, worst {errors.max():.1f} LSB, for information")
     lines.append("  the 95% limit covers only packets whose offset bin confirms at its first visit, "
                  "which this count does not separate")
@@ -411,11 +466,10 @@ def hostile_report(records, args, lines):
     step = acc_chan.HOSTILE_SNR_STEP_DB
     for kind, what in (("cw", f"a continuous-wave interferer {acc_chan.CW_SIG_DB:g} dB above the signal"),
                        ("sat", f"one {acc_chan.SAT_LEN}-sample saturating burst in a segment")):
-        if any(r["kind"] == kind for r in records):
-            lines.append(f"{kind}: use case 3 with {what}, first-path SNR {acc_chan.FP_SNR_DB + step:g} dB, "
-                         f"offsets drawn from +-{args.ppm_max:g} ppm")
-    if any(r["kind"] in acc_chan.HOSTILE_KINDS for r in records) and not args.ppm_max:
-        lines.append("  use case 3 ran at 0 ppm only")
+        group = [r for r in records if r["kind"] == kind]
+        if group:
+            lines.append(f"{kind}: use case 3 with {what}, first-path SNR {acc_chan.FP_SNR_DB + step:g} dB "
+                         f"[{scope(group)}]")
     group = [r for r in records if r["kind"] == "cw" and "suppression_db" in r]
     if group:
         # a residual below the noise of the projection only shows that the suppression reaches the floor
@@ -424,7 +478,8 @@ def hostile_report(records, args, lines):
         limited = int(np.sum(values >= floors - 6.0))
         enabled = sum(r.get("notch_pair", -1) >= 0 for r in group)
         errors = np.array([abs(r["notch_freq_err_khz"]) for r in group if r.get("notch_pair", -1) >= 0])
-        lines.append(f"notch: enabled in {enabled} of {len(group)} packets, tone suppression over the STS samples "
+        lines.append(f"notch: enabled in {enabled} of {len(group)} packets [{scope(group)}], tone suppression over "
+                     f"the STS samples "
                      f"median {np.median(values):.1f} dB, worst {values.min():.1f} dB, 5th percentile "
                      f"{np.percentile(values, 5):.1f} dB")
         lines.append(f"  measurement floor median {np.median(floors):.1f} dB, reached within 6 dB in {limited} of "
@@ -437,6 +492,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Corridor-UWB accuracy runs")
     parser.add_argument("--sim", required=True, help="top-level testbench binary")
     parser.add_argument("--model", required=True, help="reference model driver")
+    parser.add_argument("--align", required=True, help="model driver that writes the aligner and NCO trace")
     parser.add_argument("--out", required=True, help="run folder")
     parser.add_argument("--suite", choices=["full", "ci"], default="full")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -481,7 +537,7 @@ def main(argv=None):
                         continue
                     records.setdefault((record["kind"], record["seed"]), record)
         return summarise(list(records.values()), args)
-    for path in (args.sim, args.model) if args.engine == "rtl" else (args.model,):
+    for path in (args.sim, args.model, args.align) if args.engine == "rtl" else (args.model, args.align):
         if not os.access(path, os.X_OK):
             print(f"cannot run {path}")
             print("0 passed, 1 failed")
@@ -508,6 +564,7 @@ def main(argv=None):
             ppm = float(offset_rng.uniform(-args.ppm_max, args.ppm_max)) if args.ppm_max else 0.0
             jobs.append({"kind": kind, "seed": seed, "index": index, "ppm": ppm, "ppm_max": args.ppm_max,
                          "out": args.out, "sim": os.path.abspath(args.sim), "model": os.path.abspath(args.model),
+                         "align": os.path.abspath(args.align),
                          "keep": args.keep, "engine": args.engine})
 
     os.makedirs(args.out, exist_ok=True)
@@ -611,7 +668,7 @@ def summarise(records, args):
         if not errors:
             continue
         values = np.array([r["error_ns"] for r in errors])
-        lines.append(f"{kind} error over {len(values)} results: mean {values.mean():.3f} ns, "
+        lines.append(f"{kind} error over {len(values)} results [{scope(errors)}]: mean {values.mean():.3f} ns, "
                      f"rms {np.sqrt(np.mean(values ** 2)):.3f} ns, 95th percentile of |error| "
                      f"{np.percentile(np.abs(values), 95):.3f} ns")
     attacked = [r for r in records if r["kind"] == "early" and r.get("error_ns") is not None]
@@ -619,7 +676,8 @@ def summarise(records, args):
         shortened = sum(r["error_ns"] < -FP_TOL_NS for r in attacked)
         far = sum(r["error_ns"] < -1.0 for r in attacked)
         worst = min(r["error_ns"] for r in attacked)
-        lines.append(f"early energy: reported first path earlier than the truth by more than {FP_TOL_NS} ns in "
+        lines.append(f"early energy [{scope(attacked)}]: reported first path earlier than the truth by more than "
+                     f"{FP_TOL_NS} ns in "
                      f"{shortened} and by more than 1 ns in {far} of {len(attacked)} packets with a first path, "
                      f"earliest {worst:.2f} ns")
     for kind in RANGED:

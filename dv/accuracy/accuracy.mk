@@ -8,13 +8,18 @@ ACC_KINDS ?=
 ACC_ENGINE ?= rtl
 ACC_SIM ?= $(TB_BIN)
 ACC_MODEL ?= $(abspath $(MODEL_BIN))
-ACC_DEPS ?= $(if $(filter model,$(ACC_ENGINE)),,$(TB_BIN)) $(MODEL_BIN)
+ACC_ALIGN ?= $(ACC_ROOT)/build/accuracy/acc_align
+ACC_DEPS ?= $(if $(filter model,$(ACC_ENGINE)),,$(TB_BIN)) $(MODEL_BIN) $(ACC_ALIGN)
 ACC_RUN := $(ACC_PYTHON) $(ACC_ROOT)/dv/accuracy/acc_run.py --sim $(ACC_SIM) --model $(ACC_MODEL) \
-  --ppm-max $(ACC_PPM_MAX)
+  --align $(ACC_ALIGN) --ppm-max $(ACC_PPM_MAX)
 
 comma := ,
 
 .PHONY: accuracy accuracy-ci
+
+$(ACC_ALIGN): $(ACC_ROOT)/dv/accuracy/acc_align.cpp $(MODEL_LIB) $(MODEL_HDRS)
+	@mkdir -p $(dir $@)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(MODEL_INC) $< $(MODEL_LIB) -o $@
 
 # full counts of the use cases, over every core
 accuracy: $(ACC_DEPS)
