@@ -5,6 +5,7 @@ ACC_JOBS ?= $(shell nproc)
 ACC_CI_JOBS ?= 2
 ACC_PPM_MAX ?= 0
 ACC_KINDS ?=
+ACC_COUNTS ?=
 ACC_ENGINE ?= rtl
 ACC_SIM ?= $(TB_BIN)
 ACC_MODEL ?= $(abspath $(MODEL_BIN))
@@ -21,10 +22,14 @@ $(ACC_ALIGN): $(ACC_ROOT)/dv/accuracy/acc_align.cpp $(MODEL_LIB) $(MODEL_HDRS)
 	@mkdir -p $(dir $@)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(MODEL_INC) $< $(MODEL_LIB) -o $@
 
+# A count below the full one (ACC_COUNTS=ranging=20) is reported as partial and fails.
+ACC_OUT ?= $(ACC_BUILD)/full-$(ACC_ENGINE)$(if $(ACC_KINDS),-$(subst $(comma),-,$(ACC_KINDS)))$(if \
+  $(filter-out 0,$(ACC_PPM_MAX)),-ppm$(ACC_PPM_MAX))$(if $(ACC_COUNTS),-$(subst =,,$(subst $(comma),-,$(ACC_COUNTS))))
+
 # full counts of the use cases, over every core
 accuracy: $(ACC_DEPS)
 	$(ACC_RUN) --suite full --engine $(ACC_ENGINE) --jobs $(ACC_JOBS) --kinds "$(ACC_KINDS)" \
-	  --out $(ACC_BUILD)/full-$(ACC_ENGINE)$(if $(ACC_KINDS),-$(subst $(comma),-,$(ACC_KINDS)))$(if $(filter-out 0,$(ACC_PPM_MAX)),-ppm$(ACC_PPM_MAX))
+	  $(foreach count,$(subst $(comma), ,$(ACC_COUNTS)),--count $(count)) --out $(ACC_OUT)
 
 # fixed seeds, part of make test
 accuracy-ci: $(ACC_DEPS)
