@@ -46,7 +46,9 @@ RANGING = {
 
 # frequency search when offsets are drawn, from the preamble limit at 40 ppm
 SWEEP_PPM_MAX = 40.0
-SWEEP_PSR = chan.FREQ_PSR_SWEEP
+SWEEP_PSR = 384
+SWEEP_CONF_FACTOR = 0x70
+SWEEP_LAG_TOL = 0
 
 # early path ahead of the true first path, in ns and dB below the strongest path
 EARLY_ADVANCE_NS = (10.0, 25.0)
@@ -68,14 +70,20 @@ def sweep_settings(case, ppm_max):
     if ppm_max > SWEEP_PPM_MAX:
         raise ValueError(f"no preamble limit is specified beyond {SWEEP_PPM_MAX:g} ppm")
     block_chips = 8 * case["code_len"] * case["spread"]
-    step = 2 ** 23 // block_chips
+    step = 2 ** 22 // block_chips
     half_bins = math.ceil(ppm_to_increment(ppm_max) / step - 0.5)
-    psr = SWEEP_PSR
 
     # The timeout counts symbols from confirmation, which never comes before
     # the preamble starts, so the preamble and SFD together bound the wait.
-    return {"psr": psr, "bin_count": 2 * half_bins, "bin_step": step, "nco_start": 0,
-            "sfd_timeout": psr + case["sfd_len"]}
+    settings = {"psr": SWEEP_PSR, "bin_count": 2 * half_bins, "bin_step": step, "nco_start": 0,
+                "conf_factor": SWEEP_CONF_FACTOR, "lag_tol": SWEEP_LAG_TOL, "sfd_timeout": SWEEP_PSR + case["sfd_len"]}
+
+    # a field the channel model writes to no register would be dropped without a word
+    written = set(chan.DEFAULTS) | {name for fields in chan.OPTIONAL_REGS.values() for name, _, _ in fields}
+    unknown = sorted(set(settings) - written)
+    if unknown:
+        raise ValueError(f"the channel model writes no register for {' '.join(unknown)}")
+    return settings
 
 
 def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):

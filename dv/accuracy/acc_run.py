@@ -326,6 +326,10 @@ def target_check(records, kind, target, lines):
         lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%) [{scope(group)}], target at least "
                      f"{100 * target:.0f}%: {'PASS' if ok else 'FAIL'}")
     lines.append(f"  {lost} of the {len(group)} ended without a result and count as misses")
+    if kind in RANGED:
+        alarms = sum(bool(r.get("valid") and r.get("inconsistent")) for r in group)
+        lines.append(f"  {alarms} of the {len(group)} raised INCONSISTENT on a genuine packet, reported without a "
+                     f"target")
     return ok
 
 
@@ -543,10 +547,13 @@ def main(argv=None):
             print("0 passed, 1 failed")
             return 1
 
-    if args.ppm_max > acc_chan.SWEEP_PPM_MAX:
-        print(f"offsets beyond {acc_chan.SWEEP_PPM_MAX:g} ppm have no specified preamble")
-        print("0 passed, 1 failed")
-        return 1
+    if args.ppm_max:
+        try:
+            acc_chan.sweep_settings(acc_chan.packet_case("ranging", 0), args.ppm_max)
+        except ValueError as error:
+            print(f"cannot configure the frequency search: {error}")
+            print("0 passed, 1 failed")
+            return 1
 
     starts = dict.fromkeys(counts, 0)
     for item in args.start:
@@ -637,8 +644,11 @@ def summarise(records, args):
     lines = [f"offsets covered: up to {offsets:g} ppm (drawn from +-{args.ppm_max:g} ppm)",
              f"packets: {engines['rtl']} through the RTL testbench, {engines['model']} through the model alone"]
     if args.ppm_max:
-        sweep = acc_chan.sweep_settings(acc_chan.packet_case("ranging", 0), args.ppm_max)
-        lines.append("frequency search: " + ", ".join(f"{key} {value}" for key, value in sweep.items()))
+        try:
+            sweep = acc_chan.sweep_settings(acc_chan.packet_case("ranging", 0), args.ppm_max)
+            lines.append("frequency search: " + ", ".join(f"{key} {value}" for key, value in sweep.items()))
+        except ValueError as error:
+            lines.append(f"frequency search: {error}")
     if engines["model"]:
         lines.append("  the model engine runs the transaction-level model alone, which the top-level testbench "
                      "holds bit-exact with the RTL on every top-level case")
