@@ -189,6 +189,8 @@ def notch_suppression(stim, fe_path, case, truth):
     out, _ = read_fe(fe_path)
     lo = 2 * (int(truth["rmarker_chip"]) + case["sts_offset"])
     hi = min(2 * (int(truth["last_sts_chip"]) + 1), len(out))
+    if hi - lo < len(out) // 100:
+        return {"suppression_short": hi - lo}
     k = np.arange(lo, hi)
     rotate = np.exp(-2j * np.pi * case["cw_freq_mhz"] * 1e6 * acc_ref.TAP_NS * 1e-9 * k)
     tone_in = abs(np.mean(4 * raw[lo:hi] * rotate))
@@ -264,7 +266,8 @@ def run_packet(job):
             first = acc_ref.noise_start(case["win_pre"])
             record["model_noise_code"] = int(acc_ref.noise_code(powers[first:])[()])
         if kind in RANGED and model["sts"] and model.get("thr") and model["win_base"]:
-            tap = int(np.floor(record["truth"] + 2 * case["sts_offset"] - model["win_base"]))
+            # the STS window counts aligned samples, which lie the aligner slip behind the channel samples
+            tap = int(np.floor(record["truth"] + 2 * case["sts_offset"] - model["win_base"] - model.get("slip", 0)))
             taps = [powers[k] if 0 <= k < acc_ref.STS_TAPS else 0.0 for k in range(tap - 1, tap + 3)]
             record["fp_taps_db"] = [round(10 * math.log10(max(p, 1.0) / acc_ref.lin(model["thr"])[()]), 1) for p in taps]
         if kind == "noise":
@@ -462,7 +465,7 @@ def frequency_report(records, args, lines):
     lines.append(f"RES_FREQ within {tolerance} LSB of the true offset in {within} of {len(group)} packets with a "
                  f"result [{scope(group)}] ({100 * within / len(group):.2f}%, {len(drawn) - len(group)} without a result), "
                  f"median error {np.median(errors):.1f} LSB, worst {errors.max():.1f} LSB, for information")
-    lines.append("  the 95% limit covers only packets whose offset bin confirms at its first visit, "
+    lines.append("  the 95% limit covers only packets confirmed within the count of the preamble limit, "
                  "which this count does not separate")
 
 
@@ -488,6 +491,8 @@ def hostile_report(records, args, lines):
                      f"{np.percentile(values, 5):.1f} dB")
         lines.append(f"  measurement floor median {np.median(floors):.1f} dB, reached within 6 dB in {limited} of "
                      f"{len(group)} packets, where the figure is a lower bound")
+        short = sum("suppression_short" in r for r in records if r["kind"] == "cw")
+        lines.append(f"  {short} packets left out because the front end stopped before the STS samples")
         if len(errors):
             lines.append(f"  detected frequency error median {np.median(errors):.1f} kHz, worst {errors.max():.1f} kHz")
 
