@@ -46,7 +46,7 @@ RANGING = {
 
 # frequency search when offsets are drawn, from the preamble limit at 40 ppm
 SWEEP_PPM_MAX = 40.0
-SWEEP_PSR = 384
+SWEEP_PSR = 408
 SWEEP_CONF_FACTOR = 0x70
 SWEEP_LAG_TOL = 0
 
