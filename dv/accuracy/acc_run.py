@@ -673,6 +673,9 @@ def summarise(records, args):
     else:
         checks = [ci_regression(records, args, lines), latency_check(records, lines), cir_property(records, lines)]
     checks = [c for c in checks if c is not None]
+    if not checks:
+        lines.append("no check applies to the packets of this run")
+        checks = [False]
     mismatched = [r for r in records if r.get("mismatch_count")]
     against = sorted(r["name"] for r in mismatched if any(check in line for line in model_lines(r, args)
                                                           for check in MODEL_CHECKS))
