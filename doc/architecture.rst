@@ -32,9 +32,10 @@ because the window may start up to 511 samples ahead of the STS offset.
 
 ``cuwb_acq`` folds eight-symbol blocks into ping-pong buffers and correlates
 the folded symbol with the ternary code on 64 lanes. It detects a block whose
-peak stands out from the off-peak mean, and confirms a detection with the
-next block. Before confirmation it sweeps the NCO over up to eight frequency
-bins, two blocks per bin, holding a bin while a confirmation is pending. At
+peak stands out from the off-peak mean, and confirms a detection when the
+next block has enough power at the same lag. Before confirmation it sweeps
+the NCO over up to sixteen frequency bins, two blocks per bin, holding a bin
+while a confirmation is pending. At
 confirmation it estimates the frequency from the inner product of the two
 blocks over the eight strongest lags of the first, picks the turn of that
 estimate from the phase step between despread symbols, and corrects the NCO

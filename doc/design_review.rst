@@ -95,8 +95,8 @@ the last column names the test or run that covers it or says that none does.
    * - 16
      - At the lowest SNR a dwell of two blocks confirms in 40% of packets at 0.4 turn from the bin centre and 13% at half a bin, and a missed dwell returns only after a full sweep.
      - high
-     - None in this revision. Narrower bins need a wider ``BIN_COUNT``. The interface specification states the confirmation probability across the bin and that the preamble limit holds only when the offset bin confirms at its first visit.
-     - Monte Carlo of the detection rule (63% averaged over the bin). Open, listed in the known issues
+     - Bins of half a turn per block with twice as many positions (``BIN_COUNT`` widened to four bits), and a confirmation factor ``CONF_FACTOR`` of its own, tested only at the lags within ``LAG_TOL`` of the candidate. The 40 ppm search uses 7.0 at ``LAG_TOL`` 0, and its preamble limit is 384 symbols.
+     - Monte Carlo of the detection, confirmation and sweep rules at the lowest SNR: confirmation within the preamble limit in 96.0% of packets, first visit 92.7% averaged over the bin, 1.5 false confirmations in 10,000 noise blocks. The accuracy run at 40 ppm (``make accuracy ACC_ENGINE=model ACC_PPM_MAX=40``) measures the ranging figure
    * - 17
      - A strong preamble 1.55 turns from bin 0 confirms there, and the turn clamp of ±1 leaves the NCO one turn per block off, so nothing qualifies and every retry fails the same way.
      - high

@@ -404,7 +404,7 @@ two wait states.
    * - 0x044
      - ACQ_CFG
      - RW
-     - 7:0 DET_FACTOR (reset 0x80), 11:8 LAG_TOL (reset 2), 14:12 BIN_COUNT, bins minus one (reset 0)
+     - 7:0 DET_FACTOR (reset 0x80), 11:8 LAG_TOL (reset 2), 15:12 BIN_COUNT, bins minus one (reset 0), 23:16 CONF_FACTOR (reset 0x80)
    * - 0x048
      - NCO_START
      - RW
@@ -529,24 +529,32 @@ Limits
 ------
 
 * Preamble length against offset. At 40 ppm on channel 9 and ``B = 4,064``
-  the sweep needs seven bins (``BIN_COUNT`` 6, ``BIN_STEP`` 2,064). With the
-  offset in the last bin and no false detection, blocks 0 to 11 sweep six
-  bins, block 13 confirms block 12, blocks 14 and 15 are held, the estimate
-  acts from block 16, which becomes the qualification reference, and the
-  sixteen loop updates of blocks 17 to 32 are applied by the start of block
-  34. With one block for the preamble start within block 0 and four for
-  false detections in the wrong bins (the 95th percentile at a detection
-  rate of 0.3 per block), a packet needs 39 blocks, 312 preamble symbols,
-  ahead of the SFD. With ``BIN_COUNT`` 0 and ``NCO_START`` within half a bin
-  of the offset, block 1 confirms and the loop is done by block 22, so 184
-  preamble symbols suffice.
+  the search uses bins of half a turn per block (``BIN_STEP`` 1,032) and
+  needs eleven of them (``BIN_COUNT`` 10), with ``CONF_FACTOR`` 0x70 and
+  ``LAG_TOL`` 0. With the offset in the last bin and no false detection,
+  blocks 0 to 19 sweep ten bins, block 21 confirms block 20, blocks 22 and 23
+  are held, the estimate acts from block 24, which becomes the qualification
+  reference, and the sixteen loop updates of blocks 25 to 40 are applied by
+  the start of block 42. With one block for the preamble start within block
+  0 and five for false detections in the wrong bins (the 95th percentile of
+  ten bins at a detection rate of 0.3 per block), a packet needs 48 blocks,
+  384 preamble symbols, ahead of the SFD. With ``BIN_COUNT`` 0 and
+  ``NCO_START`` within half a turn per block (1,032) of the offset, block 1
+  confirms and the loop is done by block 22, so 184 preamble symbols
+  suffice.
 * Confirmation is a probability at the lowest SNR of the requirements (a
-  block peak about 12 dB above the off-peak mean). A dwell of two blocks
-  confirms in 89% of packets at the centre of a bin, 74% a quarter turn off,
-  40% at 0.4 turn and 13% at half a bin, 63% averaged over the bin, from a
-  Monte Carlo of the detection rule. A missed dwell comes back after a full
-  sweep, so the limit above holds only for a packet whose offset bin
-  confirms at its first visit.
+  block peak about 12 dB above the off-peak mean). A Monte Carlo of the
+  detection, confirmation and sweep rules with the settings above, over
+  offsets uniform within 40 ppm, confirms at the preamble lag by block 26,
+  the latest that the count above allows, in 96.0% of packets, and by block
+  30 in 97.7%. A bin confirms at its first visit in 92.7% of packets
+  averaged over its width, 95.4% at its centre and 85.7% at its edge, and an
+  offset near an edge also has the neighbouring bin. A packet that is not
+  confirmed in its first sweep comes back only after a full sweep of 22
+  blocks, past the preamble. Bins of one turn per block (``BIN_STEP``
+  2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` equal to ``DET_FACTOR``
+  confirm by block 17 in only 73% of packets at this SNR. False
+  confirmations on noise occur about 1.5 times in 10,000 blocks.
 * The sixteen loop updates bring the residual frequency below 990 Hz in
   98.5% of packets whose estimate error is 8 kHz RMS, and in 95% at 11 kHz
   RMS, from a block-level simulation of the loop at the lowest SNR.
@@ -561,8 +569,8 @@ Limits
   ``2^-24`` cycle per sample, so one LSB is 59.5 Hz and a carrier offset of
   ``x`` ppm on channel 9 (7,987.2 MHz) reads ``x * 134.2``. A positive value
   means that the received carrier is above the local one. For a packet with
-  the preamble of the limit above at the SNR of use case 1, whose offset bin
-  confirms at its first visit, ``RES_FREQ`` is within 16 LSB (952 Hz) of the
+  the preamble of the limit above at the SNR of use case 1, confirmed within
+  the count of that limit, ``RES_FREQ`` is within 16 LSB (952 Hz) of the
   channel's true offset in at least 95% of packets. This residual costs
   less than 1 dB over a 131,072-chip STS segment.
 * The STS window may start up to 511 samples before the STS offset. The STS

@@ -8,8 +8,9 @@ ternary correlator correlates the finished block circularly against the
 preamble code and streams the block CIR, one lag per cycle, to ``cuwb_sfd``.
 A drain on that stream computes the power of every lag, the peak, the
 off-peak mean and the eight strongest lags. A block detects when its peak
-stands far enough above the off-peak mean, and two consecutive detections at
-nearly the same lag confirm the preamble. Before confirmation the unit
+stands far enough above the off-peak mean, and its peak lag becomes the
+candidate. The next block confirms the preamble when its power at the
+candidate lag passes a second, lower factor. Before confirmation the unit
 steps the NCO through a sweep of frequency bins, two blocks per bin. At
 confirmation it estimates the residual frequency from the two confirming
 blocks, resolves the alias of that estimate from the despread symbols, and
@@ -39,8 +40,8 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - ``code_len``, ``spread``, ``code``, ``det_factor``, ``lag_tol``,
-       ``nco_start``, ``bin_step``, ``bin_count``
+     - ``code_len``, ``spread``, ``code``, ``det_factor``, ``conf_factor``,
+       ``lag_tol``, ``nco_start``, ``bin_step``, ``bin_count``
    * - ``i_smp``
      - in
      - ``smp_t``
@@ -84,11 +85,14 @@ Configuration
    * - ``DET_FACTOR``
      - detection factor ``K``, unsigned with four fraction bits (u4.4).
        The reset value 0x80 is 8.0, a peak 9 dB above the off-peak mean
+   * - ``CONF_FACTOR``
+     - confirmation factor ``Kc``, u4.4 like ``DET_FACTOR``. The reset value
+       0x80 is 8.0
    * - ``LAG_TOL``
-     - largest circular lag distance, in samples, between the two peaks of a
-       confirmation. The reset value is 2
+     - largest circular lag distance, in samples, from the candidate lag of
+       the lags that the confirmation test reads. The reset value is 2
    * - ``BIN_COUNT``
-     - number of frequency bins minus one, 0 to 7. The reset value 0 searches
+     - number of frequency bins minus one, 0 to 15. The reset value 0 searches
        one bin, ``NCO_START``
    * - ``NCO_START``
      - centre increment of the sweep, signed, in ``2^-24`` cycle per sample
@@ -99,11 +103,19 @@ Configuration
 
 With noise alone, independent on every lag, and ``N = 1,024``, a factor of
 8.0 lets about three blocks in ten detect. The reset value is kept because a
-false detection only costs one block, and a false confirmation also needs the
-next block to detect within ``LAG_TOL`` of the candidate, about once in 2,400
-blocks with the reset values. A higher factor would lose good blocks at the
-lowest SNR of the requirements, where their peak is about 12 dB above the
-off-peak mean.
+false detection only costs one block. A higher factor would lose good blocks
+at the lowest SNR of the requirements, where their peak is about 12 dB above
+the off-peak mean.
+
+The confirmation test reads only the ``2*LAG_TOL + 1`` lags around the
+candidate, so its false-alarm rate on noise is about ``(2*LAG_TOL + 1) *
+exp(-Kc)`` per candidate. A false confirmation holds the unit until the SFD
+timeout, which at the longer preambles is the rest of the packet. With
+``LAG_TOL`` 0 and ``Kc`` 7.0 a noise candidate confirms about once in 1,100,
+fewer than with the reset values (once in 600), while the preamble at the
+candidate lag passes with a power 0.6 dB lower than detection asks for. This
+setting is used with the narrow bins of the 40 ppm search (see Frequency
+search).
 
 Block grid
 ----------
@@ -306,6 +318,18 @@ This is ``Ppk > K * Soff / Noff`` up to the truncation by ``k``. The clamp of
 ``P1`` never changes the outcome, because ``P1 >= S1`` then detects for every
 ``DET_FACTOR``. A block of all zeros does not detect.
 
+The same block also takes the candidate test. Let ``c`` be the candidate lag
+in force in the pass start cycle of the block, and the candidate window the
+lags ``l`` with ``dist(l, c) <= LAG_TOL`` (see Confirmation). ``Pc`` is the
+largest power in the window and ``q`` its lowest lag of that power. With the
+same ``k``, ``S1`` and ``Noff``,
+
+* ``C1 = min(Pc >> k, 2^24 - 1)``;
+* the candidate test passes when ``16 * C1 * Noff > CONF_FACTOR * S1``.
+
+The test is taken in every block, and its result is used only when there is
+a candidate.
+
 Confirmation
 ------------
 
@@ -327,17 +351,19 @@ lag ``p`` is handled as follows.
      - not ``det``
      - nothing
    * - ``c``
-     - ``det`` and ``dist(p, c) <= LAG_TOL``
+     - the candidate test passes
      - confirmation, the unit is confirmed and the candidate is cleared
    * - ``c``
      - otherwise
      - ``false_det`` pulse, then ``p`` becomes the candidate if ``det``,
        else the candidate is cleared
 
-``dist(p, c) = min(|p - c|, N - |p - c|)`` is the circular lag distance. A
-confirmation by block ``b`` sets ``o_evt.lag = p`` and
-``o_evt.grid = 2*b*B + p`` (25 bits) and pulses ``o_evt.confirm``. Both values
+``dist(l, c) = min(|l - c|, N - |l - c|)`` is the circular lag distance. A
+confirmation by block ``b`` sets ``o_evt.lag = q`` and
+``o_evt.grid = 2*b*B + q`` (25 bits) and pulses ``o_evt.confirm``. Both values
 hold until the next confirmation and are zero after ``arm`` or ``abort``.
+The confirming block need not detect, and its own peak lag ``p`` plays no
+part in the confirmation.
 
 The outcome of every block, evaluated or not, is decided in the cycle
 
@@ -479,7 +505,7 @@ Command timing
 Sweep
    The unit holds a bin position ``j`` from 0 to ``BIN_COUNT``, zero at
    ``arm``. Position ``j`` has the offset ``k(j) = (j + 1)/2`` for odd ``j``
-   and ``-j/2`` for even ``j`` (0, +1, -1, +2, -2, +3, -3, +4), and the
+   and ``-j/2`` for even ``j`` (0, +1, -1, +2, -2, ... , -7, +8), and the
    increment ``inc(j) = NCO_START + k(j)*BIN_STEP``. A dwell counter ``c``
    counts the blocks folded in the current bin. It is 1 at ``arm`` and
    saturates at 3.
@@ -496,11 +522,19 @@ Sweep
    Sweep commands carry ``phase = 0``. A boundary at which the bin switched
    or restarted closes the old bin. The block before it, block ``m-1``, is
    evaluated after ``K_m`` and cannot become the candidate. It is handled as
-   in the confirmation table with ``det`` taken as low, except that a
-   ``false_det`` pulse is still raised if a candidate was present and the
-   block did not confirm it. With that rule a candidate and its confirmation
-   always come from two adjacent blocks of one bin, and the bin is held while
-   a confirmation is pending. With ``BIN_COUNT = 0`` no bin switches.
+   in the confirmation table with ``det`` and the candidate test taken as
+   low, except that a ``false_det`` pulse is still raised if a candidate was
+   present and the block did not confirm it. With that rule a candidate and
+   its confirmation always come from two adjacent blocks of one bin, and the
+   bin is held while a confirmation is pending. With ``BIN_COUNT = 0`` no bin
+   switches.
+
+   A block folded ``x`` turns per block away from the offset keeps about
+   ``sinc(x)^2`` of its peak power, 0.9 dB less at a quarter turn and 3.9 dB
+   less at half a turn. Bins of one turn per block therefore confirm poorly
+   near their edges at the lowest SNR, and a wide search uses bins of half a
+   turn (``BIN_STEP = 2^22 / B``) with twice as many positions. The
+   interface specification gives the resulting preamble (section Limits).
 
 Strongest lags
    For every pass the unit forms its own list of the ``ACQ_STRONG = 8``
