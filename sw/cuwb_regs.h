@@ -95,13 +95,15 @@
 
 /* acquisition */
 #define CUWB_ACQ_CFG_OFFSET                 0x044u
-#define CUWB_ACQ_CFG_RESET                  0x00000280u
+#define CUWB_ACQ_CFG_RESET                  0x00800280u
 #define CUWB_ACQ_CFG_DET_FACTOR_SHIFT       0u
 #define CUWB_ACQ_CFG_DET_FACTOR_MASK        0x000000FFu
 #define CUWB_ACQ_CFG_LAG_TOL_SHIFT          8u
 #define CUWB_ACQ_CFG_LAG_TOL_MASK           0x00000F00u
 #define CUWB_ACQ_CFG_BIN_COUNT_SHIFT        12u
-#define CUWB_ACQ_CFG_BIN_COUNT_MASK         0x00007000u
+#define CUWB_ACQ_CFG_BIN_COUNT_MASK         0x0000F000u
+#define CUWB_ACQ_CFG_CONF_FACTOR_SHIFT      16u
+#define CUWB_ACQ_CFG_CONF_FACTOR_MASK       0x00FF0000u
 
 #define CUWB_NCO_START_OFFSET               0x048u
 #define CUWB_NCO_START_RESET                0x00000000u

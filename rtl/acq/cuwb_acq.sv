@@ -61,6 +61,9 @@ module cuwb_acq
   logic res_valid;
   logic res_det;
   logic [LAG_W-1:0] res_lag;
+  logic res_conf;
+  logic [LAG_W-1:0] res_conf_lag;
+  logic [LAG_W-1:0] cand_lag;
 
   logic close;
   logic searching;
@@ -87,7 +90,6 @@ module cuwb_acq
       .i_ctrl          (i_ctrl),
       .i_code_len      (i_cfg.code_len),
       .i_spread        (i_cfg.spread),
-      .i_lag_tol       (i_cfg.lag_tol),
       .i_smp           (i_smp),
       .i_sfd_evt       (i_sfd_evt),
       .o_kill          (kill),
@@ -107,9 +109,12 @@ module cuwb_acq
       .i_res_valid     (res_valid),
       .i_res_det       (res_det),
       .i_res_lag       (res_lag),
+      .i_res_conf      (res_conf),
+      .i_res_conf_lag  (res_conf_lag),
       .i_close         (close),
       .o_searching     (searching),
       .o_cand          (cand),
+      .o_cand_lag      (cand_lag),
       .o_evt           (evt)
   );
 
@@ -190,20 +195,25 @@ module cuwb_acq
   );
 
   cuwb_acq_peak u_peak (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_kill      (kill),
-      .i_sym_smp   (sym_smp),
-      .i_det_factor(i_cfg.det_factor),
-      .i_valid     (pow_valid),
-      .i_first     (pow_first),
-      .i_last      (pow_last),
-      .i_lag       (pow_lag),
-      .i_val       (pow_val),
-      .i_pow       (pow),
-      .o_res_valid (res_valid),
-      .o_det       (res_det),
-      .o_lag       (res_lag)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_kill       (kill),
+      .i_sym_smp    (sym_smp),
+      .i_det_factor (i_cfg.det_factor),
+      .i_conf_factor(i_cfg.conf_factor),
+      .i_lag_tol    (i_cfg.lag_tol),
+      .i_cand_lag   (cand_lag),
+      .i_valid      (pow_valid),
+      .i_first      (pow_first),
+      .i_last       (pow_last),
+      .i_lag        (pow_lag),
+      .i_val        (pow_val),
+      .i_pow        (pow),
+      .o_res_valid  (res_valid),
+      .o_det        (res_det),
+      .o_lag        (res_lag),
+      .o_conf       (res_conf),
+      .o_conf_lag   (res_conf_lag)
   );
 
   // frequency estimate and carrier loop

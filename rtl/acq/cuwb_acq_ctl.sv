@@ -14,7 +14,6 @@ module cuwb_acq_ctl
     input ctrl_t i_ctrl,
     input logic [CODE_LEN_W-1:0] i_code_len,
     input logic [SPREAD_W-1:0] i_spread,
-    input logic [3:0] i_lag_tol,
     input smp_t i_smp,
     input sfd_evt_t i_sfd_evt,
     // verilator lint_on UNUSEDSIGNAL
@@ -41,11 +40,14 @@ module cuwb_acq_ctl
     input logic i_res_valid,
     input logic i_res_det,
     input logic [LAG_W-1:0] i_res_lag,
+    input logic i_res_conf,
+    input logic [LAG_W-1:0] i_res_conf_lag,
 
     // sweep
     input logic i_close,
     output logic o_searching,
     output logic o_cand,
+    output logic [LAG_W-1:0] o_cand_lag,
 
     output acq_evt_t o_evt
 );
@@ -96,9 +98,8 @@ module cuwb_acq_ctl
   logic [3:0] dec_stage_r;
   logic res_det_r;
   logic [LAG_W-1:0] res_lag_r;
-  logic signed [LAG_W+1:0] diff_r;
-  logic [LAG_W:0] dist_r;
-  logic close_r;
+  logic res_conf_r;
+  logic [LAG_W-1:0] res_conf_lag_r;
   logic [SIDX_W-1:0] grid_r;
   logic confirm_r;
   logic false_det_r;
@@ -303,7 +304,7 @@ module cuwb_acq_ctl
     end
   end
 
-  // block result, circular distance to the candidate
+  // block result, decided three cycles later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || kill) begin
       dec_stage_r <= '0;
@@ -316,11 +317,10 @@ module cuwb_acq_ctl
     if (i_res_valid) begin
       res_det_r <= i_res_det;
       res_lag_r <= i_res_lag;
-      diff_r <= $signed({2'b0, i_res_lag}) - $signed({2'b0, cand_lag_r});
-      grid_r <= pass_base_r + SIDX_W'(i_res_lag);
+      res_conf_r <= i_res_conf;
+      res_conf_lag_r <= i_res_conf_lag;
+      grid_r <= pass_base_r + SIDX_W'(i_res_conf_lag);
     end
-    dist_r <= diff_r[LAG_W+1] ? (LAG_W + 1)'(-diff_r) : (LAG_W + 1)'(diff_r);
-    close_r <= (dist_r <= (LAG_W + 1)'(i_lag_tol)) || ((sym_smp_r - dist_r) <= (LAG_W + 1)'(i_lag_tol));
   end
 
   // search and confirmation
@@ -342,11 +342,11 @@ module cuwb_acq_ctl
         // the last block of a bin may still end a candidate, but never starts one
         if (!cand_valid_r) begin
           cand_valid_r <= res_det_r && !i_close;
-        end else if (res_det_r && !i_close && close_r) begin
+        end else if (res_conf_r && !i_close) begin
           state_r <= ACQ_CONFIRMED;
           cand_valid_r <= 1'b0;
           confirm_r <= 1'b1;
-          lag_r <= res_lag_r;
+          lag_r <= res_conf_lag_r;
           grid_out_r <= grid_r;
         end else begin
           cand_valid_r <= res_det_r && !i_close;
@@ -357,7 +357,9 @@ module cuwb_acq_ctl
   end
 
   always_ff @(posedge i_clk) begin
-    if (dec_stage_r[2] && pass_search_r) begin
+    if (!i_rst_n || kill) begin
+      cand_lag_r <= '0;
+    end else if (dec_stage_r[2] && pass_search_r) begin
       cand_lag_r <= res_lag_r;
     end
   end
@@ -365,6 +367,7 @@ module cuwb_acq_ctl
   assign o_confirm = confirm_r;
   assign o_searching = (state_r == ACQ_SEARCH);
   assign o_cand = cand_valid_r;
+  assign o_cand_lag = cand_lag_r;
 
   // pass in flight, up to its result
   always_ff @(posedge i_clk) begin

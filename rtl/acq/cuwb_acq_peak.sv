@@ -18,6 +18,9 @@ module cuwb_acq_peak
 
     input logic [LAG_W:0] i_sym_smp,
     input logic [7:0] i_det_factor,
+    input logic [7:0] i_conf_factor,
+    input logic [3:0] i_lag_tol,
+    input logic [LAG_W-1:0] i_cand_lag,
 
     input logic i_valid,
     input logic i_first,
@@ -28,7 +31,9 @@ module cuwb_acq_peak
 
     output logic o_res_valid,
     output logic o_det,
-    output logic [LAG_W-1:0] o_lag
+    output logic [LAG_W-1:0] o_lag,
+    output logic o_conf,
+    output logic [LAG_W-1:0] o_conf_lag
 );
 
   typedef logic [ACQ_POW_W-1:0] pow_t;
@@ -95,6 +100,29 @@ module cuwb_acq_peak
   logic replay;
   logic shift_en;
   pow_t shift_in;
+
+  logic signed [LAG_W+1:0] cand_low_r;
+  logic [LAG_W:0] cand_high_r;
+  logic [LAG_W-1:0] win_low_r;
+  logic [LAG_W-1:0] win_high_r;
+  logic win_wrap_r;
+  logic in_win;
+  logic win_take_r;
+  logic win_first_r;
+  pow_t win_in_pow_r;
+  logic [LAG_W-1:0] win_in_lag_r;
+  logic win_used_r;
+  pow_t win_pow_r;
+  logic [LAG_W-1:0] win_lag_r;
+
+  pow_t conf_shift_r;
+  logic [LOW_W-1:0] conf_scaled_r;
+  logic [HALF_W+7:0] conf_right_low_r;
+  logic [HALF_W+7:0] conf_right_high_r;
+  logic [HALF_W+LAG_W-1:0] conf_left_low_r;
+  logic [HALF_W+LAG_W-1:0] conf_left_high_r;
+  logic [LOW_W+7:0] conf_right_r;
+  logic [LOW_W+LAG_W-1:0] conf_left_r;
 
   assign off_count = LAG_W'(i_sym_smp - (LAG_W + 1)'(WIN_LEN));
   assign off_sum   = {acc_high_r, acc_low_r};
@@ -260,6 +288,56 @@ module cuwb_acq_peak
     end
   end
 
+  // candidate window, bounds taken modulo the symbol length
+  always_ff @(posedge i_clk) begin
+    cand_low_r  <= $signed({2'b0, i_cand_lag}) - $signed((LAG_W + 2)'(i_lag_tol));
+    cand_high_r <= (LAG_W + 1)'(i_cand_lag) + (LAG_W + 1)'(i_lag_tol);
+  end
+
+  always_ff @(posedge i_clk) begin
+    win_low_r  <= cand_low_r[LAG_W+1] ? LAG_W'(cand_low_r + $signed({1'b0, i_sym_smp})) : LAG_W'(cand_low_r);
+    win_high_r <= (cand_high_r >= i_sym_smp) ? LAG_W'(cand_high_r - i_sym_smp) : LAG_W'(cand_high_r);
+    win_wrap_r <= cand_low_r[LAG_W+1] || (cand_high_r >= i_sym_smp);
+  end
+
+  assign in_win = win_wrap_r ? (i_lag >= win_low_r || i_lag <= win_high_r) :
+      (i_lag >= win_low_r && i_lag <= win_high_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_kill) begin
+      win_take_r  <= 1'b0;
+      win_first_r <= 1'b0;
+    end else begin
+      win_take_r  <= i_valid && in_win;
+      win_first_r <= i_valid && i_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    win_in_pow_r <= i_pow;
+    win_in_lag_r <= i_lag;
+  end
+
+  // strongest lag of the window, lowest lag wins a tie
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_kill) begin
+      win_used_r <= 1'b0;
+    end else if (win_first_r) begin
+      win_used_r <= win_take_r;
+    end else if (win_take_r) begin
+      win_used_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (win_take_r && (win_first_r || !win_used_r || win_in_pow_r > win_pow_r)) begin
+      win_pow_r <= win_in_pow_r;
+      win_lag_r <= win_in_lag_r;
+    end else if (win_first_r) begin
+      win_pow_r <= '0;
+    end
+  end
+
   // common scale so that both sides fit 24 bits
   always_ff @(posedge i_clk) begin
     if (fin_r && step_r == STEP_SCALE) begin
@@ -276,6 +354,7 @@ module cuwb_acq_peak
     if (fin_r && step_r == STEP_SHIFT) begin
       off_scaled_r <= LOW_W'(off_sum >> scale_r);
       peak_shift_r <= peak_pow_r >> scale_r;
+      conf_shift_r <= win_pow_r >> scale_r;
     end
   end
 
@@ -288,6 +367,14 @@ module cuwb_acq_peak
   end
 
   always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_CLAMP) begin
+      conf_scaled_r <= (conf_shift_r[ACQ_POW_W-1:LOW_W] != '0) ? '1 : conf_shift_r[LOW_W-1:0];
+      conf_right_low_r <= off_scaled_r[HALF_W-1:0] * i_conf_factor;
+      conf_right_high_r <= off_scaled_r[LOW_W-1:HALF_W] * i_conf_factor;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (fin_r && step_r == STEP_LEFT) begin
       left_low_r <= peak_scaled_r[HALF_W-1:0] * off_count;
       left_high_r <= peak_scaled_r[LOW_W-1:HALF_W] * off_count;
@@ -296,8 +383,17 @@ module cuwb_acq_peak
   end
 
   always_ff @(posedge i_clk) begin
+    if (fin_r && step_r == STEP_LEFT) begin
+      conf_left_low_r <= conf_scaled_r[HALF_W-1:0] * off_count;
+      conf_left_high_r <= conf_scaled_r[LOW_W-1:HALF_W] * off_count;
+      conf_right_r <= (LOW_W + 8)'(conf_right_low_r) + ((LOW_W + 8)'(conf_right_high_r) << HALF_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (fin_r && step_r == STEP_RIGHT) begin
       left_r <= (LOW_W + LAG_W)'(left_low_r) + ((LOW_W + LAG_W)'(left_high_r) << HALF_W);
+      conf_left_r <= (LOW_W + LAG_W)'(conf_left_low_r) + ((LOW_W + LAG_W)'(conf_left_high_r) << HALF_W);
     end
   end
 
@@ -305,6 +401,8 @@ module cuwb_acq_peak
     if (fin_r && step_r == STEP_CMP) begin
       o_det <= ({left_r, 4'b0} > (LOW_W + LAG_W + 4)'(right_r));
       o_lag <= peak_lag_r;
+      o_conf <= ({conf_left_r, 4'b0} > (LOW_W + LAG_W + 4)'(conf_right_r));
+      o_conf_lag <= win_lag_r;
     end
   end
 
@@ -329,6 +427,21 @@ module cuwb_acq_peak
   assert property (p_insert_on_lag);
   a_one_insert :
   assert property (p_one_insert);
+
+  // the window always holds the candidate lag itself
+  property p_window_found;
+    @(posedge i_clk) disable iff (!i_rst_n) (fin_r && step_r == STEP_SHIFT && (LAG_W + 1)'(i_cand_lag) < i_sym_smp) |-> win_used_r;
+  endproperty
+  property p_window_lag;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (fin_r && step_r == STEP_SHIFT && win_used_r) |->
+        (win_wrap_r ? (win_lag_r >= win_low_r || win_lag_r <= win_high_r) :
+                      (win_lag_r >= win_low_r && win_lag_r <= win_high_r));
+  endproperty
+  a_window_found :
+  assert property (p_window_found);
+  a_window_lag :
+  assert property (p_window_lag);
 
   // list stays filled from the top and ordered by power
   for (genvar i = 1; i < ACQ_STRONG; i++) begin : g_strong_check

@@ -78,6 +78,7 @@ package cuwb_csr_pkg;
       code: '0,
       det_factor: 8'h80,
       lag_tol: 4'd2,
+      conf_factor: 8'h80,
       nco_start: '0,
       bin_step: '0,
       bin_count: '0,

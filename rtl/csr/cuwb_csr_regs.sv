@@ -111,7 +111,8 @@ module cuwb_csr_regs
       ADDR_ACQ_CFG: begin
         prog_word[7:0]   = c.det_factor;
         prog_word[11:8]  = c.lag_tol;
-        prog_word[14:12] = c.bin_count;
+        prog_word[15:12] = c.bin_count;
+        prog_word[23:16] = c.conf_factor;
       end
       ADDR_NCO_START: prog_word[NCO_W-1:0] = c.nco_start;
       ADDR_BIN_STEP: prog_word[NCO_W-1:0] = c.bin_step;
@@ -333,9 +334,10 @@ module cuwb_csr_regs
               prog_nxt.spread   = write_word[12:8];
             end
             ADDR_ACQ_CFG: begin
-              prog_nxt.det_factor = write_word[7:0];
-              prog_nxt.lag_tol    = write_word[11:8];
-              prog_nxt.bin_count  = write_word[14:12];
+              prog_nxt.det_factor  = write_word[7:0];
+              prog_nxt.lag_tol     = write_word[11:8];
+              prog_nxt.bin_count   = write_word[15:12];
+              prog_nxt.conf_factor = write_word[23:16];
             end
             ADDR_NCO_START:  prog_nxt.nco_start = write_word[NCO_W-1:0];
             ADDR_BIN_STEP:   prog_nxt.bin_step = write_word[NCO_W-1:0];

@@ -33,7 +33,7 @@ package cuwb_pkg;
   localparam int BLK_W = 20;
   localparam int ACQ_LANES = 64;
   localparam int ACQ_STRONG = 8;
-  localparam int BIN_COUNT_W = 3;
+  localparam int BIN_COUNT_W = 4;
 
   // sfd and preamble cir
   localparam int SYMV_W = 17;
@@ -128,6 +128,7 @@ package cuwb_pkg;
 
     logic [7:0] det_factor;
     logic [3:0] lag_tol;
+    logic [7:0] conf_factor;
     logic signed [NCO_W-1:0] nco_start;
     logic [NCO_W-1:0] bin_step;
     logic [BIN_COUNT_W-1:0] bin_count;
