@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through it. A second set of cases was
 raised against the plan afterwards, and a third (rows 16 to 23) against the
-design of acquisition under offset. Every case below held. The fix column
+design of acquisition under offset, and a fourth (rows 24 to 26) against the
+confirmation with its own factor. Every case below held. The fix column
 gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
@@ -95,8 +96,8 @@ the last column names the test or run that covers it or says that none does.
    * - 16
      - At the lowest SNR a dwell of two blocks confirms in 40% of packets at 0.4 turn from the bin centre and 13% at half a bin, and a missed dwell returns only after a full sweep.
      - high
-     - Bins of half a turn per block with twice as many positions (``BIN_COUNT`` widened to four bits), and a confirmation factor ``CONF_FACTOR`` of its own, tested only at the lags within ``LAG_TOL`` of the candidate. The 40 ppm search uses 7.0 at ``LAG_TOL`` 0, and its preamble limit is 384 symbols.
-     - Monte Carlo of the detection, confirmation and sweep rules at the lowest SNR: confirmation within the preamble limit in 96.0% of packets, first visit 92.7% averaged over the bin, 1.5 false confirmations in 10,000 noise blocks. The accuracy run at 40 ppm (``make accuracy ACC_ENGINE=model ACC_PPM_MAX=40``) measures the ranging figure
+     - Bins of half a turn per block with twice as many positions (``BIN_COUNT`` widened to four bits), and a confirmation factor ``CONF_FACTOR`` of its own, tested only at the lags within ``LAG_TOL`` of the candidate. The 40 ppm search uses 7.0 at ``LAG_TOL`` 0, and its preamble limit is 408 symbols.
+     - Monte Carlo of the detection, confirmation and sweep rules at the lowest SNR: confirmation within the preamble limit in 97.6% of packets (93.4% with the offset in the last bin), first visit 92.7% averaged over the bin, 1.5 false confirmations in 10,000 noise blocks. The 97% first-visit aim is not reached. The accuracy run at 40 ppm (``make accuracy ACC_ENGINE=model ACC_PPM_MAX=40``) measures the ranging figure
    * - 17
      - A strong preamble 1.55 turns from bin 0 confirms there, and the turn clamp of ±1 leaves the NCO one turn per block off, so nothing qualifies and every retry fails the same way.
      - high
@@ -132,3 +133,18 @@ the last column names the test or run that covers it or says that none does.
      - low
      - A timeout in the cycle before a command cycle turns that command into the restart, and the restart clears both counts. The budget is restated. The reciprocal is a 25-step restoring division and the product a serial multiply.
      - Timeout cases of ``make test-top`` compared with the model
+   * - 24
+     - The preamble limit budgets five extra blocks for false detections in ten wrong bins, as if each bin could hold at most once. A held block is evaluated normally and can detect again, so the extra blocks per bin are geometric, and only about 75% of packets stay within five. The count of row 20 had the same slip (six wrong bins need six blocks).
+     - medium
+     - The limit counts the 95th percentile of the chained holds, eight blocks for ten wrong bins, and is 408 symbols at 40 ppm.
+     - Monte Carlo of the sweep rule on noise (95th percentile 8 blocks over ten bins, 6 over six bins). No test
+   * - 25
+     - With ``LAG_TOL`` 0 the confirmed lag is the candidate lag, the peak of the block before. At 40 ppm the path drifts by a third of a sample per block before the aligner starts, so the despreading grid and the preamble CIR start up to two thirds of a sample off, and under multipath the candidate block can peak on another path.
+     - medium
+     - The confirmed lag is the strongest lag of the confirming block within ``max(LAG_TOL, 1)`` of the candidate, while the test still reads only the lags within ``LAG_TOL``. The grid and the STS window are stated on the confirmed lag.
+     - Offset cases of ``make test-top`` and the unit testbench (``make test-unit-acq``), compared with the model. The accuracy run at 40 ppm on tuning seeds showed more SFD matches on a wrong symbol before this fix
+   * - 26
+     - The README still described a sweep over up to eight bins and kept the first-visit figure of row 16 as an open issue.
+     - low
+     - The README text is replaced with the sixteen-bin sweep and the confirmation figures of row 16.
+     - None

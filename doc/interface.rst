@@ -145,14 +145,15 @@ System time
 Acquisition grid
    Block ``b`` covers chips ``b*B`` to ``(b+1)*B - 1``, where ``B = 8*L*D`` is
    eight symbols of ``L`` code elements spread by ``D`` chips. ``N = 2*L*D``
-   is the symbol length in samples. When the acquisition confirms the peak
-   lag ``p`` in block ``b``, the grid is the set of sample indices
-   ``2*b*B + p + k*N``, the starts of the received preamble symbols as seen
-   through the strongest path.
+   is the symbol length in samples. When the acquisition confirms in block
+   ``b`` with the confirmed lag ``q``, the strongest lag of that block next
+   to the candidate, the grid is the set of sample indices
+   ``2*b*B + q + k*N``, the starts of the received preamble symbols as seen
+   through that path.
 
 RMARKER
    The sample index of the first grid point after the last SFD symbol, on the
-   grid of the strongest path.
+   grid of the confirmed path.
 
 Timestamp
    ``RES_TS`` is the system time, in units of 1/128 chip, at which the first
@@ -173,7 +174,7 @@ Preamble passes
    cycle. If nothing was published, ``F`` is the peak tap ``P``.
 
 STS window
-   ``P = min(256, N/4)`` is the tap of the peak in the preamble CIR. With
+   ``P = min(256, N/4)`` is the tap of the confirmed lag in the preamble CIR. With
    ``R`` the RMARKER sample index, ``S = 512*SEG_LEN`` and ``G = STS_GAP``,
    the window base is ``W0 = R + 2*STS_OFFSET + F - P - WIN_PRE``. Pulse ``n``
    of segment ``s`` has its window start at sample
@@ -535,21 +536,25 @@ Limits
   blocks 0 to 19 sweep ten bins, block 21 confirms block 20, blocks 22 and 23
   are held, the estimate acts from block 24, which becomes the qualification
   reference, and the sixteen loop updates of blocks 25 to 40 are applied by
-  the start of block 42. With one block for the preamble start within block
-  0 and five for false detections in the wrong bins (the 95th percentile of
-  ten bins at a detection rate of 0.3 per block), a packet needs 48 blocks,
-  384 preamble symbols, ahead of the SFD. With ``BIN_COUNT`` 0 and
+  the start of block 42. A false detection holds its bin one block, and the
+  held block can detect again, so the extra blocks of ten wrong bins at a
+  detection rate of 0.3 per block reach 8 at their 95th percentile. With one
+  block for the preamble start within block 0 and those eight, a packet
+  needs 51 blocks, 408 preamble symbols, ahead of the SFD. With ``BIN_COUNT`` 0 and
   ``NCO_START`` within half a turn per block (1,032) of the offset, block 1
   confirms and the loop is done by block 22, so 184 preamble symbols
   suffice.
 * Confirmation is a probability at the lowest SNR of the requirements (a
   block peak about 12 dB above the off-peak mean). A Monte Carlo of the
   detection, confirmation and sweep rules with the settings above, over
-  offsets uniform within 40 ppm, confirms at the preamble lag by block 26,
-  the latest that the count above allows, in 96.0% of packets, and by block
-  30 in 97.7%. A bin confirms at its first visit in 92.7% of packets
-  averaged over its width, 95.4% at its centre and 85.7% at its edge, and an
-  offset near an edge also has the neighbouring bin. A packet that is not
+  offsets uniform within 40 ppm, confirms at the preamble lag by block 29,
+  the latest that the count above allows, in 97.6% of packets, and in 93.4%
+  of those with the offset in the last bin. A bin confirms at its first
+  visit in 92.7% of packets averaged over its width, 95.4% at its centre and
+  85.7% at its edge, and an offset near an edge also has the neighbouring
+  bin. The simulation keeps the path on one lag, while at 40 ppm it moves
+  0.33 sample per block before confirmation, which lowers the power at the
+  candidate lag in the next block. A packet that is not
   confirmed in its first sweep comes back only after a full sweep of 22
   blocks, past the preamble. Bins of one turn per block (``BIN_STEP``
   2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` equal to ``DET_FACTOR``

@@ -321,8 +321,11 @@ This is ``Ppk > K * Soff / Noff`` up to the truncation by ``k``. The clamp of
 The same block also takes the candidate test. Let ``c`` be the candidate lag
 in force in the pass start cycle of the block, and the candidate window the
 lags ``l`` with ``dist(l, c) <= LAG_TOL`` (see Confirmation). ``Pc`` is the
-largest power in the window and ``q`` its lowest lag of that power. With the
-same ``k``, ``S1`` and ``Noff``,
+largest power in the window. The confirmed lag ``q`` is the lowest lag of
+the largest power among the lags with ``dist(l, c) <= max(LAG_TOL, 1)``.
+Before confirmation the path drifts by up to a third of a sample per block
+at 40 ppm, so ``q`` is taken from the confirming block even when the test
+reads ``c`` alone. With the same ``k``, ``S1`` and ``Noff``,
 
 * ``C1 = min(Pc >> k, 2^24 - 1)``;
 * the candidate test passes when ``16 * C1 * Noff > CONF_FACTOR * S1``.

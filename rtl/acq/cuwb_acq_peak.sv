@@ -101,6 +101,7 @@ module cuwb_acq_peak
   logic shift_en;
   pow_t shift_in;
 
+  logic [3:0] grid_tol;
   logic signed [LAG_W+1:0] cand_low_r;
   logic [LAG_W:0] cand_high_r;
   logic [LAG_W-1:0] win_low_r;
@@ -114,6 +115,8 @@ module cuwb_acq_peak
   logic win_used_r;
   pow_t win_pow_r;
   logic [LAG_W-1:0] win_lag_r;
+  logic at_cand_r;
+  pow_t cand_pow_r;
 
   pow_t conf_shift_r;
   logic [LOW_W-1:0] conf_scaled_r;
@@ -288,10 +291,14 @@ module cuwb_acq_peak
     end
   end
 
+  // The window reaches one lag either side even at LAG_TOL 0, because the
+  // confirmed lag must follow the path as it drifts between blocks.
+  assign grid_tol = (i_lag_tol == '0) ? 4'd1 : i_lag_tol;
+
   // candidate window, bounds taken modulo the symbol length
   always_ff @(posedge i_clk) begin
-    cand_low_r  <= $signed({2'b0, i_cand_lag}) - $signed((LAG_W + 2)'(i_lag_tol));
-    cand_high_r <= (LAG_W + 1)'(i_cand_lag) + (LAG_W + 1)'(i_lag_tol);
+    cand_low_r  <= $signed({2'b0, i_cand_lag}) - $signed((LAG_W + 2)'(grid_tol));
+    cand_high_r <= (LAG_W + 1)'(i_cand_lag) + (LAG_W + 1)'(grid_tol);
   end
 
   always_ff @(posedge i_clk) begin
@@ -316,6 +323,17 @@ module cuwb_acq_peak
   always_ff @(posedge i_clk) begin
     win_in_pow_r <= i_pow;
     win_in_lag_r <= i_lag;
+    at_cand_r <= (i_lag == i_cand_lag);
+  end
+
+  // power at the candidate lag itself, for LAG_TOL 0
+  always_ff @(posedge i_clk) begin
+    if (win_first_r) begin
+      cand_pow_r <= '0;
+    end
+    if (win_take_r && at_cand_r) begin
+      cand_pow_r <= win_in_pow_r;
+    end
   end
 
   // strongest lag of the window, lowest lag wins a tie
@@ -354,7 +372,7 @@ module cuwb_acq_peak
     if (fin_r && step_r == STEP_SHIFT) begin
       off_scaled_r <= LOW_W'(off_sum >> scale_r);
       peak_shift_r <= peak_pow_r >> scale_r;
-      conf_shift_r <= win_pow_r >> scale_r;
+      conf_shift_r <= ((i_lag_tol == '0) ? cand_pow_r : win_pow_r) >> scale_r;
     end
   end
 
