@@ -411,6 +411,9 @@ module cuwb_acq_ctl
   property p_idle_after_abort;
     @(posedge i_clk) disable iff (!i_rst_n) i_ctrl.abort |=> o_evt.idle;
   endproperty
+  property p_confirm_has_candidate;
+    @(posedge i_clk) disable iff (!i_rst_n) confirm_r |-> $past(cand_valid_r && !kill);
+  endproperty
   a_chip_step :
   assert property (p_chip_step);
   a_first_chip_zero :
@@ -423,6 +426,8 @@ module cuwb_acq_ctl
   assert property (p_pulses_exclusive);
   a_idle_after_abort :
   assert property (p_idle_after_abort);
+  a_confirm_has_candidate :
+  assert property (p_confirm_has_candidate);
 `endif
 
 endmodule
