@@ -173,6 +173,8 @@ module cuwb_acq_nco
   logic [1:0] dwell_r;
   logic signed [NCO_W-1:0] up_inc_r;
   logic signed [NCO_W-1:0] down_inc_r;
+  logic signed [NCO_W-1:0] up_next_r;
+  logic signed [NCO_W-1:0] down_next_r;
   logic signed [NCO_W-1:0] cur_inc_r;
   logic restart_r;
   logic close_r;
@@ -422,7 +424,7 @@ module cuwb_acq_nco
             cmd_inc_r <= i_nco_start;
           end else begin
             bin_r <= bin_r + 1'b1;
-            cmd_inc_r <= bin_r[0] ? down_inc_r - i_bin_step : up_inc_r + i_bin_step;
+            cmd_inc_r <= bin_r[0] ? down_next_r : up_next_r;
           end
         end else if (dwell_r != 2'd3) begin
           dwell_r <= dwell_r + 1'b1;
@@ -440,6 +442,12 @@ module cuwb_acq_nco
         end
       end
     end
+  end
+
+  // next bins either side, ready long before the next command cycle
+  always_ff @(posedge i_clk) begin
+    up_next_r   <= up_inc_r + i_bin_step;
+    down_next_r <= down_inc_r - i_bin_step;
   end
 
   // running increments of the bins either side of the centre
@@ -494,6 +502,10 @@ module cuwb_acq_nco
   assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) mul_start |-> !mul_busy);
   a_alias_idle_at_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) y_stop |-> !alias_busy);
+  a_next_bin_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || kill)
+      k_hit && i_searching && !first_r |->
+      up_next_r == NCO_W'(up_inc_r + i_bin_step) && down_next_r == NCO_W'(down_inc_r - i_bin_step));
 `endif
 
 endmodule
