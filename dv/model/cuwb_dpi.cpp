@@ -123,8 +123,9 @@ long long cuwb_model_trace(int kind, int index, int field) {
       const BlockResult& b = m.acq.blocks[index];
       const long long values[] = {b.block,     b.pass_start, b.peak_lag,  (long long)b.peak_pow,
                                   (long long)b.sum_off, b.det, b.evaluated, b.outcome,
-                                  b.sym_count, b.qualified,  b.qual_metric};
-      return field >= 0 && field < 11 ? values[field] : 0;
+                                  b.sym_count, b.qualified,  b.qual_metric,
+                                  b.cand_lag,  b.cand_pass};
+      return field >= 0 && field < 13 ? values[field] : 0;
     }
     case CUWB_TRACE_SYMBOL: {
       const SymbolTrace& s = m.sfd.symbols[index];
@@ -307,6 +308,10 @@ long long cuwb_model_acq_result(int field) {
       return b.sym_count;
     case CUWB_ACQ_METRIC:
       return b.qual_metric;
+    case CUWB_ACQ_CAND_LAG:
+      return b.cand_lag;
+    case CUWB_ACQ_CAND_PASS:
+      return b.cand_pass;
     default:
       return 0;
   }

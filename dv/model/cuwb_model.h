@@ -91,7 +91,8 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_TRACE_FE 0        // index sample k: 0 re, 1 im (derotated and clamped, before the aligner)
 #define CUWB_TRACE_STREAM 1    // index cycle: 0 valid, 1 chip, 2 s0.re, 3 s0.im, 4 s1.re, 5 s1.im, 6 blank, 7 frac
 #define CUWB_TRACE_BLOCK 2     // index pass: 0 block, 1 pass start, 2 peak lag, 3 peak power, 4 off-peak sum,
-                               // 5 det, 6 evaluated, 7 outcome, 8 symbol count, 9 qualified, 10 metric
+                               // 5 det, 6 evaluated, 7 outcome, 8 symbol count, 9 qualified, 10 metric,
+                               // 11 candidate window lag or -1, 12 candidate test
 #define CUWB_TRACE_SYMBOL 3    // index symbol: 0 number, 1 start, 2 re, 3 im, 4 cycle, 5 match, 6 lhs, 7 rhs
 #define CUWB_TRACE_PASS 4      // index pass: 0 block
 #define CUWB_TRACE_PRE_FP 5    // index preamble evaluation: 0 cycle of the last tap, 1 tap or -1 for none
@@ -136,6 +137,8 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_ACQ_QUALIFIED 8
 #define CUWB_ACQ_SYM_COUNT 9
 #define CUWB_ACQ_METRIC 10
+#define CUWB_ACQ_CAND_LAG 11
+#define CUWB_ACQ_CAND_PASS 12
 
 // acq cycle outputs
 #define CUWB_ACQ_OUT_NCO_VALID 0

@@ -317,6 +317,8 @@ BlockResult Acq::correlate(int64_t block) {
   unsigned __int128 lhs = (unsigned __int128)16 * p1 * uint64_t(n_ - 7);
   unsigned __int128 rhs = (unsigned __int128)cfg_.det_factor * s1;
   result.det = lhs > rhs;
+  result.det_shift = shift;
+  result.det_off = s1;
 
   // strongest lags, power high to low then lag low to high
   std::vector<int> order(n_);
@@ -334,9 +336,30 @@ BlockResult Acq::correlate(int64_t block) {
   return result;
 }
 
+// power at the candidate lag, on the scaling of the block's own detection
+void Acq::candidate_test(BlockResult& result, int lag) const {
+  result.cand_lag = -1;
+  result.cand_pow = 0;
+  for (int l = 0; l < n_; ++l) {
+    if (dist(l, lag) > cfg_.lag_tol) continue;
+    const Cplx& c = result.cir[l];
+    uint64_t power = uint64_t(c.re * c.re + c.im * c.im);
+    if (result.cand_lag < 0 || power > result.cand_pow) {
+      result.cand_pow = power;
+      result.cand_lag = l;
+    }
+  }
+  uint64_t c1 = std::min<uint64_t>(result.cand_pow >> result.det_shift, (1u << 24) - 1);
+  unsigned __int128 lhs = (unsigned __int128)16 * c1 * uint64_t(n_ - 7);
+  unsigned __int128 rhs = (unsigned __int128)cfg_.conf_factor * result.det_off;
+  result.cand_pass = lhs > rhs;
+}
+
 void Acq::evaluate(BlockResult& result) {
   result.evaluated = true;
   bool det = result.det && !result.closed;
+  if (have_candidate) candidate_test(result, candidate);
+  bool pass = result.cand_pass && !result.closed;
   if (!have_candidate) {
     if (det) {
       candidate = result.peak_lag;
@@ -345,10 +368,10 @@ void Acq::evaluate(BlockResult& result) {
     } else {
       result.outcome = OUT_NONE;
     }
-  } else if (det && dist(result.peak_lag, candidate) <= cfg_.lag_tol) {
+  } else if (pass) {
     result.outcome = OUT_CONFIRM;
     have_candidate = false;
-    confirm_state(result.peak_lag, result.block);
+    confirm_state(result.cand_lag, result.block);
   } else {
     ++false_dets;
     if (det) {

@@ -140,6 +140,7 @@ struct Config {
   int spread = 4;
   std::array<int, CODE_MAX> code{};
   int det_factor = 0x80;
+  int conf_factor = 0x80;
   int lag_tol = 2;
   int64_t nco_start = 0;
   uint32_t bin_step = 0;

@@ -8,7 +8,7 @@ namespace {
 const std::map<int, uint32_t>& rw_masks() {
   static const std::map<int, uint32_t> masks = [] {
     std::map<int, uint32_t> m = {
-        {REG_IRQ_EN, 0x7FF},         {REG_PRE_CFG, 0x1F7F},      {REG_ACQ_CFG, 0x7FFF},
+        {REG_IRQ_EN, 0x7FF},         {REG_PRE_CFG, 0x1F7F},      {REG_ACQ_CFG, 0xFFFFFF},
         {REG_NCO_START, 0xFFFFFF},   {REG_BIN_STEP, 0xFFFFFF},   {REG_SFD_CFG, 0x0FFFFF7F},
         {REG_STS_CFG, 0xFF01FF03},   {REG_STS_GAP, 0xFFFFF},     {REG_STS_OFFSET, 0xFFFFF},
         {REG_FE_CFG, 0xFFFFFF0F},    {REG_FP_CFG, 0x073FFFFF},   {REG_FP_CONS, 0xFFFFFF},
@@ -30,7 +30,7 @@ uint32_t field(uint32_t word, int hi, int lo) {
 RegFile::RegFile() {
   for (const auto& entry : rw_masks()) regs[entry.first] = 0;
   regs[REG_PRE_CFG] = 127 | (4 << 8);
-  regs[REG_ACQ_CFG] = 0x80 | (2 << 8);
+  regs[REG_ACQ_CFG] = 0x80 | (2 << 8) | (0x80 << 16);
   regs[REG_SFD_CFG] = 8 | (0x80 << 8) | (256u << 16);
   regs[REG_STS_CFG] = (16 << 8) | (32u << 24);
   regs[REG_FE_CFG] = 10 | (4 << 8) | (0x2000u << 16);
@@ -54,7 +54,8 @@ Config RegFile::config() const {
   for (int e = 0; e < CODE_MAX; ++e) c.code[e] = field(reg(REG_PRE_CODE0 + 4 * (e / 16)), 2 * (e % 16) + 1, 2 * (e % 16));
   c.det_factor = field(reg(REG_ACQ_CFG), 7, 0);
   c.lag_tol = field(reg(REG_ACQ_CFG), 11, 8);
-  c.bin_count = field(reg(REG_ACQ_CFG), 14, 12);
+  c.bin_count = field(reg(REG_ACQ_CFG), 15, 12);
+  c.conf_factor = field(reg(REG_ACQ_CFG), 23, 16);
   c.nco_start = sext(reg(REG_NCO_START), NCO_W);
   c.bin_step = field(reg(REG_BIN_STEP), 23, 0);
   c.sfd_len = field(reg(REG_SFD_CFG), 6, 0);

@@ -175,6 +175,11 @@ struct BlockResult {
   unsigned __int128 sum_all = 0;
   uint64_t sum_off = 0;
   bool det = false;
+  int det_shift = 0;
+  uint64_t det_off = 0;
+  int cand_lag = -1;
+  uint64_t cand_pow = 0;
+  bool cand_pass = false;
   bool evaluated = false;
   int outcome = 0;
   int sym_count = 0;
@@ -224,6 +229,7 @@ class Acq {
   void fold(const Smp& smp);
   BlockResult correlate(int64_t block);
   void evaluate(BlockResult& result);
+  void candidate_test(BlockResult& result, int lag) const;
   void qualify(BlockResult& result);
   void add_symbol(uint32_t start, const Cplx& val);
   void confirm_state(int lag, int64_t block);
