@@ -89,8 +89,8 @@ int cuwb_model_trace_count(int kind) {
       return int(m.sfd.pass_blocks.size());
     case CUWB_TRACE_PRE_FP:
       return int(m.fp.pre_results.size());
-    case CUWB_TRACE_PUBLISH:
-      return int(m.fp.published.size());
+    case CUWB_TRACE_FREEZE:
+      return m.fp.frozen_valid ? 1 : 0;
     case CUWB_TRACE_PULSE:
       return int(m.feed.pulses.size());
     case CUWB_TRACE_SEGMENT:
@@ -136,8 +136,10 @@ long long cuwb_model_trace(int kind, int index, int field) {
       return m.sfd.pass_blocks[index];
     case CUWB_TRACE_PRE_FP:
       return field == 0 ? m.fp.pre_results[index].first : m.fp.pre_results[index].second;
-    case CUWB_TRACE_PUBLISH:
-      return field == 0 ? m.fp.published[index].first : m.fp.published[index].second;
+    case CUWB_TRACE_FREEZE: {
+      const long long values[] = {m.fp.freeze_cycle, m.fp.frozen, m.fp.frozen_found};
+      return field >= 0 && field < 3 ? values[field] : 0;
+    }
     case CUWB_TRACE_PULSE: {
       const PulseTrace& p = m.feed.pulses[index];
       const long long values[] = {p.cycle, p.seg, p.n, p.due, p.delivered};
@@ -374,17 +376,19 @@ void cuwb_model_fp_start(int sts) {
 
 void cuwb_model_fp_tap(int addr, unsigned long long pow) { unit().fp.tap(addr, pow); }
 
-void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker) {
+void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int pre_found, int slip, unsigned frac_sum, int frac_rmarker) {
   UnitState& u = unit();
   u.fp_eval = u.fp.evaluate();
-  if (u.fp_sts) u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), pre_fp, slip, frac_sum, unsigned(frac_rmarker));
+  if (u.fp_sts)
+    u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), pre_fp, pre_found != 0, slip, frac_sum,
+                                  unsigned(frac_rmarker));
 }
 
-void cuwb_model_fp_eval(int win_base, int pre_fp) {
+void cuwb_model_fp_eval(int win_base, int pre_fp, int pre_found) {
   // a fraction of 128 at every pulse and at the rmarker makes the aligner term zero
   Config cfg = unit().regs.config();
   unsigned pulses = unsigned(cfg.seg_count * cfg.seg_len * 64);
-  cuwb_model_fp_eval_ts(win_base, pre_fp, 0, 128 * pulses, 128);
+  cuwb_model_fp_eval_ts(win_base, pre_fp, pre_found, 0, 128 * pulses, 128);
 }
 
 long long cuwb_model_fp_result(int field) {

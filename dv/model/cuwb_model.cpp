@@ -92,7 +92,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     fe.cycle(t, acq.nco(t), acq_evt.confirm, feed_evt.done, abort);
     acq.cycle(t, smp, sym, sfd_evt.match, sfd_evt.timeout, abort);
     sfd.cycle(t, smp, blk, acq_evt, abort);
-    fp.cycle(t, pre_cir, sts_cir, acq_evt.blk_start, sfd_evt.match, feed.win_base(), fe.slip(t), feed.frac_sum,
+    fp.cycle(t, pre_cir, sts_cir, sfd_evt.match, feed.win_base(), fe.slip(t), feed.frac_sum,
              feed.frac_rmarker, abort);
     corr.cycle(t, smp_sts, pulse, abort);
     comb.cycle(t, bank, corr, abort);

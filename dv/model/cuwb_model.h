@@ -76,10 +76,11 @@ int cuwb_model_corr_ready(int field);
 // cuwb_fp: one pass of taps, then the evaluation
 void cuwb_model_fp_start(int sts);
 void cuwb_model_fp_tap(int addr, unsigned long long pow);
-// Evaluates the pass; win_base and pre_fp are used by the STS pass only, with no aligner terms.
-void cuwb_model_fp_eval(int win_base, int pre_fp);
+// Evaluates the pass; win_base, pre_fp and pre_found (F came from a pass result) are used by the STS pass
+// only, with no aligner terms.
+void cuwb_model_fp_eval(int win_base, int pre_fp, int pre_found);
 // The same with the aligner terms of the timestamp (slip at the match, fraction sum, fraction at the RMARKER).
-void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker);
+void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int pre_found, int slip, unsigned frac_sum, int frac_rmarker);
 // Result of the last evaluation, field as CUWB_FP_* below.
 long long cuwb_model_fp_result(int field);
 
@@ -96,7 +97,7 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_TRACE_SYMBOL 3    // index symbol: 0 number, 1 start, 2 re, 3 im, 4 cycle, 5 match, 6 lhs, 7 rhs
 #define CUWB_TRACE_PASS 4      // index pass: 0 block
 #define CUWB_TRACE_PRE_FP 5    // index preamble evaluation: 0 cycle of the last tap, 1 tap or -1 for none
-#define CUWB_TRACE_PUBLISH 6   // index publication: 0 cycle, 1 tap
+#define CUWB_TRACE_FREEZE 6    // index 0 if frozen: 0 freeze cycle, 1 tap F, 2 F from a pass result
 #define CUWB_TRACE_PULSE 7     // index consumed pulse: 0 cycle, 1 segment, 2 pulse, 3 due chip, 4 delivered
 #define CUWB_TRACE_SEGMENT 8   // index segment pass: 0 segment, 1 ready cycle, 2 phase, 3 product re, 4 product im,
                                // 5 u, 6 v, 7 reliable

@@ -51,13 +51,16 @@ void FirstPath::arm(const Config& config) {
   sts_ = false;
   frozen = 0;
   frozen_valid = false;
+  frozen_found = false;
+  freeze_cycle = -1;
   pre_results.clear();
-  published.clear();
   last_sts_eval = FpEval();
-  pending_valid_ = false;
+  available_valid_ = false;
   incoming_cycle_ = -1;
-  published_valid_ = false;
-  published_tap_ = 0;
+  pre_receiving_ = false;
+  pre_ready_cycle_ = -1;
+  wait_until_ = -1;
+  wait_ready_ = -1;
   match_cycle_ = -1;
   slip_ = 0;
   done_cycle_ = -1;
@@ -191,8 +194,15 @@ FpEval FirstPath::evaluate() {
   return eval;
 }
 
-FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, int slip, uint64_t frac_sum,
-                               unsigned frac_rmarker) {
+int FirstPath::wait_limit() const {
+  int peak = cfg_.peak_tap();
+  int base = std::max(0, peak + peak / 4 - NTAP);
+  int64_t spare = (int64_t(base) - peak - cfg_.win_pre) >> 1;
+  return int(std::min<int64_t>(4095, 249 + cfg_.spread + int64_t(cfg_.sts_offset) + spare));
+}
+
+FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, bool pre_found, int slip,
+                               uint64_t frac_sum, unsigned frac_rmarker) {
   FpResult res;
   res.no_fp = eval.no_fp;
   res.peak_pow = eval.peak_code;
@@ -209,7 +219,7 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
   // consistency against the preamble first path
   bool far = std::llabs(pos - 64 * int64_t(cfg_.win_pre)) > 64 * int64_t(cfg_.cons_taps);
   uint32_t floor_code = pack_power(lin_power(fp_code) * cfg_.cons_pow / 256);
-  res.inconsistent = eval.no_fp || far || uint32_t(eval.window_code) < floor_code;
+  res.inconsistent = eval.no_fp || !pre_found || far || uint32_t(eval.window_code) < floor_code;
 
   if (eval.no_fp) return res;
   res.fp_tap = int(pos / 64);
@@ -224,37 +234,61 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
   return res;
 }
 
-void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool blk_start, bool match,
-                      uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool abort) {
+void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool match, uint32_t win_base, int slip,
+                      uint64_t frac_sum, unsigned frac_rmarker, bool abort) {
   if (abort) {
-    pending_valid_ = false;
+    available_valid_ = false;
     incoming_cycle_ = -1;
+    pre_receiving_ = false;
+    pre_ready_cycle_ = -1;
+    wait_until_ = -1;
+    wait_ready_ = -1;
     frozen_valid = false;
+    frozen_found = false;
+    freeze_cycle = -1;
     done_cycle_ = -1;
     return;
   }
 
-  // publication and freeze
+  // latest preamble result
   if (incoming_cycle_ == t) {
-    pending_valid_ = true;
-    pending_tap_ = incoming_tap_;
+    available_valid_ = true;
+    available_tap_ = incoming_tap_;
     incoming_cycle_ = -1;
   }
-  if (blk_start && pending_valid_ && match_cycle_ < 0) {
-    published_valid_ = true;
-    published_tap_ = pending_tap_;
-    pending_valid_ = false;
-    published.emplace_back(t, published_tap_);
+
+  // A pass whose first tap comes in the match cycle is in progress, so the
+  // first tap is seen before the freeze is decided.
+  const CirBeat& beat = pre.valid ? pre : sts;
+  if (beat.valid && beat.first && !sts.valid) {
+    pre_receiving_ = true;
+    pre_ready_cycle_ = -1;
   }
+
+  // freeze at the match, or wait for the pass in progress
+  auto freeze = [&]() {
+    frozen_found = available_valid_;
+    frozen = available_valid_ ? available_tap_ : cfg_.peak_tap();
+    frozen_valid = true;
+    freeze_cycle = t;
+    wait_until_ = -1;
+    wait_ready_ = -1;
+  };
   if (match && match_cycle_ < 0) {
     match_cycle_ = t;
     slip_ = slip;
-    frozen = published_valid_ ? published_tap_ : cfg_.peak_tap();
-    frozen_valid = true;
+    bool in_progress = pre_receiving_ || pre_ready_cycle_ > t;
+    if (in_progress) {
+      wait_until_ = t + wait_limit();
+      wait_ready_ = pre_receiving_ ? -1 : pre_ready_cycle_;
+    } else {
+      freeze();
+    }
+  } else if (wait_until_ >= 0 && (t == wait_until_ || t == wait_ready_)) {
+    freeze();
   }
 
   // passes
-  const CirBeat& beat = pre.valid ? pre : sts;
   if (beat.valid) {
     if (beat.first) begin(sts.valid);
     tap(beat.addr, beat.pow);
@@ -263,13 +297,17 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool bl
       if (!sts_) {
         int result = eval.no_fp ? -1 : eval.span_base + eval.fp_index;
         pre_results.emplace_back(t, result);
+        pre_receiving_ = false;
+        pre_ready_cycle_ = t + 37;
+        if (wait_until_ >= 0 && wait_ready_ < 0) wait_ready_ = std::min(pre_ready_cycle_, wait_until_);
         if (!eval.no_fp) {
           incoming_cycle_ = t + 37;
           incoming_tap_ = result;
         }
       } else {
         last_sts_eval = eval;
-        result_ = sts_result(eval, win_base, frozen_valid ? frozen : 0, slip_, frac_sum, frac_rmarker);
+        result_ = sts_result(eval, win_base, frozen_valid ? frozen : 0, frozen_valid && frozen_found, slip_, frac_sum,
+                             frac_rmarker);
         done_cycle_ = t + 58;
       }
     }
@@ -278,7 +316,7 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool bl
 
 PreFp FirstPath::pre_fp(int64_t t) const {
   PreFp out;
-  out.valid = frozen_valid && match_cycle_ >= 0 && t > match_cycle_;
+  out.valid = frozen_valid && t > freeze_cycle;
   out.tap = out.valid ? frozen : 0;
   return out;
 }

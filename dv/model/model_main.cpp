@@ -94,8 +94,9 @@ void print_trace(const Model& m, bool full) {
   for (int64_t block : m.sfd.pass_blocks) std::printf("pass block %lld\n", (long long)block);
   for (const auto& entry : m.fp.pre_results)
     std::printf("pre_fp last_tap_cycle %lld tap %d\n", (long long)entry.first, entry.second);
-  for (const auto& entry : m.fp.published)
-    std::printf("published cycle %lld tap %d\n", (long long)entry.first, entry.second);
+  if (m.fp.frozen_valid)
+    std::printf("frozen cycle %lld tap %d from a pass %d\n", (long long)m.fp.freeze_cycle, m.fp.frozen,
+                m.fp.frozen_found);
 
   std::printf("\n# segments: segment ready_cycle phase product_re product_im u v reliable strongest\n");
   for (const SegmentTrace& s : m.comb.segments) {
@@ -244,8 +245,8 @@ int check_units(const Model& m) {
     unsigned long long power = m.result.noncoh ? m.comb.noncoh[k] : (unsigned long long)(a.re * a.re + a.im * a.im);
     cuwb_model_fp_tap(k, power);
   }
-  cuwb_model_fp_eval_ts(int(m.feed.win_base()), m.result.pre_fp, m.fe.slip(m.sfd.match_cycle), unsigned(m.feed.frac_sum),
-                     int(m.feed.frac_rmarker));
+  cuwb_model_fp_eval_ts(int(m.feed.win_base()), m.result.pre_fp, m.fp.frozen_found, m.fe.slip(m.sfd.match_cycle),
+                        unsigned(m.feed.frac_sum), int(m.feed.frac_rmarker));
   const PacketResult& r = m.result;
   bool fp_ok = cuwb_model_fp_result(CUWB_FP_NO_FP) == r.no_fp && cuwb_model_fp_result(CUWB_FP_TS_REL) == r.ts_rel &&
                cuwb_model_fp_result(CUWB_FP_TAP) == r.fp_tap && cuwb_model_fp_result(CUWB_FP_FRAC) == r.fp_frac &&

@@ -433,8 +433,9 @@ unsigned __int128 lin_power(uint32_t code);
 class FirstPath {
  public:
   void arm(const Config& config);
-  void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool blk_start, bool match, uint32_t win_base,
-             int slip, uint64_t frac_sum, unsigned frac_rmarker, bool abort);
+  void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool match, uint32_t win_base, int slip,
+             uint64_t frac_sum, unsigned frac_rmarker, bool abort);
+  int wait_limit() const;
   PreFp pre_fp(int64_t t) const;
   bool done(int64_t t) const { return done_cycle_ == t; }
   const FpResult& result() const { return result_; }
@@ -444,13 +445,14 @@ class FirstPath {
   void geometry(int& base, int& length, int& noise_lo, int& noise_hi) const;
   void tap(int addr, uint64_t pow);
   FpEval evaluate();
-  FpResult sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, int slip, uint64_t frac_sum,
-                      unsigned frac_rmarker);
+  FpResult sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, bool pre_found, int slip,
+                      uint64_t frac_sum, unsigned frac_rmarker);
 
   int frozen = 0;
   bool frozen_valid = false;
+  bool frozen_found = false;
+  int64_t freeze_cycle = -1;
   std::vector<std::pair<int64_t, int>> pre_results;
-  std::vector<std::pair<int64_t, int>> published;
   FpEval last_sts_eval;
 
  private:
@@ -463,12 +465,14 @@ class FirstPath {
   bool peak_seen_ = false;
   uint32_t window_code_ = 0;
   int noise_taps_ = 0;
-  bool pending_valid_ = false;
-  int pending_tap_ = 0;
+  bool available_valid_ = false;
+  int available_tap_ = 0;
   int64_t incoming_cycle_ = -1;
   int incoming_tap_ = 0;
-  bool published_valid_ = false;
-  int published_tap_ = 0;
+  bool pre_receiving_ = false;
+  int64_t pre_ready_cycle_ = -1;
+  int64_t wait_until_ = -1;
+  int64_t wait_ready_ = -1;
   int64_t match_cycle_ = -1;
   int slip_ = 0;
   int64_t done_cycle_ = -1;

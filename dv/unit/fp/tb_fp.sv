@@ -28,9 +28,10 @@ package tb_fp_pkg;
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
   import "DPI-C" function void cuwb_model_fp_start(input int sts);
   import "DPI-C" function void cuwb_model_fp_tap(input int addr, input longint unsigned pow);
-  import "DPI-C" function void cuwb_model_fp_eval(input int win_base, input int pre_fp);
-  import "DPI-C" function void cuwb_model_fp_eval_ts(input int win_base, input int pre_fp, input int slip,
-                                                     input int unsigned frac_sum, input int frac_rmarker);
+  import "DPI-C" function void cuwb_model_fp_eval(input int win_base, input int pre_fp, input int pre_found);
+  import "DPI-C" function void cuwb_model_fp_eval_ts(input int win_base, input int pre_fp, input int pre_found,
+                                                     input int slip, input int unsigned frac_sum,
+                                                     input int frac_rmarker);
   import "DPI-C" function longint cuwb_model_fp_result(input int field);
 
   localparam int REG_PRE_CFG = 'h040;
@@ -52,7 +53,7 @@ package tb_fp_pkg;
 
   // fixed latencies after the last tap of a pass
   localparam int PRE_DONE = 36;
-  localparam int PRE_PENDING = 37;
+  localparam int PRE_READY = 37;
   localparam int STS_DONE = 58;
 
   localparam longint unsigned POW_MAX = (64'd1 << POW_W) - 1;
@@ -79,6 +80,14 @@ package tb_fp_pkg;
 
     function int peak_tap();
       return sym_smp() >= 4 * PRE_SPAN ? PRE_SPAN : sym_smp() / 4;
+    endfunction
+
+    // cycles that the freeze waits for a pass in progress at the match
+    function int wait_limit();
+      int peak = peak_tap();
+      int base = peak + peak / 4 > NTAP ? peak + peak / 4 - NTAP : 0;
+      int limit = 249 + spread + sts_offset + ((base - peak - win_pre) >>> 1);
+      return limit < 4095 ? limit : 4095;
     endfunction
 
     function void randomize_fields(rng random);
@@ -260,11 +269,15 @@ package tb_fp_pkg;
     int unsigned frac_rmarker;
 
     // expected state
-    bit pending_valid;
-    int pending_tap;
-    bit published_valid;
-    int published_tap;
+    bit available_valid;
+    int available_tap;
+    bit pre_receiving;
+    int pre_ready_at;
+    bit match_seen;
+    int wait_until;
+    int wait_ready;
     bit frozen;
+    bit frozen_found;
     int frozen_tap;
     int slip_latched;
     bit slip_taken;
@@ -297,9 +310,14 @@ package tb_fp_pkg;
     endfunction
 
     function void clear_expected();
-      pending_valid = 1'b0;
-      published_valid = 1'b0;
+      available_valid = 1'b0;
+      pre_receiving = 1'b0;
+      pre_ready_at = -1;
+      match_seen = 1'b0;
+      wait_until = -1;
+      wait_ready = -1;
       frozen = 1'b0;
+      frozen_found = 1'b0;
       slip_latched = 0;
       slip_taken = 1'b0;
       in_pass = 1'b0;
@@ -361,6 +379,15 @@ package tb_fp_pkg;
                          r.fp_pow, r.peak_pow, r.noise, r.quality, r.pre_fp));
     endfunction
 
+    function void freeze(int t);
+      frozen = 1'b1;
+      frozen_at = t;
+      frozen_found = available_valid;
+      frozen_tap = available_valid ? available_tap : cfg.peak_tap();
+      wait_until = -1;
+      wait_ready = -1;
+    endfunction
+
     // Runs a schedule. The arm is in cycle 0, after a reset or an earlier packet.
     task automatic run(fp_schedule plan);
       int last = plan.now() + STS_DONE + 20;
@@ -380,8 +407,13 @@ package tb_fp_pkg;
         end
         if (plan.abort[t]) begin
           ctrl.abort = 1'b1;
-          pending_valid = 1'b0;
+          available_valid = 1'b0;
+          pre_receiving = 1'b0;
+          pre_ready_at = -1;
+          wait_until = -1;
+          wait_ready = -1;
           frozen = 1'b0;
+          frozen_found = 1'b0;
           in_pass = 1'b0;
           busy_until = -1;
           done_at = -1;
@@ -411,26 +443,27 @@ package tb_fp_pkg;
         vif.sts_cir = b.valid && b.sts ? cir : '0;
         if (t == plan.reset_at) vif.rst_n = 1'b0;
 
-        // publication, then freeze
+        // latest preamble result, then the freeze at the match or after the wait
         if (incoming_at == t) begin
-          pending_valid = 1'b1;
-          pending_tap = incoming_tap;
+          available_valid = 1'b1;
+          available_tap = incoming_tap;
           incoming_at = -1;
         end
-        if (plan.blk_start[t] && pending_valid && !frozen) begin
-          published_valid = 1'b1;
-          published_tap = pending_tap;
-          pending_valid = 1'b0;
+        if (b.valid && b.first && !b.sts && !plan.abort[t]) begin
+          pre_receiving = 1'b1;
+          pre_ready_at = -1;
         end
         if (plan.match[t] && !slip_taken && !plan.abort[t]) begin
           slip_latched = plan.slip[t];
           slip_taken = 1'b1;
         end
-        if (plan.match[t] && !frozen && !plan.abort[t]) begin
-          frozen = 1'b1;
-          frozen_at = t;
-          frozen_tap = published_valid ? published_tap : cfg.peak_tap();
-        end
+        if (plan.match[t] && !match_seen && !plan.abort[t]) begin
+          match_seen = 1'b1;
+          if (pre_receiving || pre_ready_at > t) begin
+            wait_until = t + cfg.wait_limit();
+            wait_ready = pre_receiving ? -1 : pre_ready_at;
+          end else freeze(t);
+        end else if (wait_until >= 0 && !plan.abort[t] && (t == wait_until || t == wait_ready)) freeze(t);
 
         // model, tap by tap
         if (b.valid && !plan.abort[t] && (b.first || in_pass)) begin
@@ -449,16 +482,19 @@ package tb_fp_pkg;
             in_pass = 1'b0;
             passes++;
             if (b.sts) begin
-              cuwb_model_fp_eval_ts(int'(win_base), frozen ? frozen_tap : 0, slip_latched, frac_sum,
-                                    int'(frac_rmarker));
+              cuwb_model_fp_eval_ts(int'(win_base), frozen ? frozen_tap : 0, int'(frozen && frozen_found),
+                                    slip_latched, frac_sum, int'(frac_rmarker));
               busy_until = t + STS_DONE;
               done_at = t + STS_DONE;
             end else begin
-              cuwb_model_fp_eval(0, 0);
+              cuwb_model_fp_eval(0, 0, 0);
               busy_until = t + PRE_DONE;
+              pre_receiving = 1'b0;
+              pre_ready_at = t + PRE_READY;
+              if (wait_until >= 0 && wait_ready < 0) wait_ready = pre_ready_at < wait_until ? pre_ready_at : wait_until;
               if (cuwb_model_fp_result(FP_NO_FP) == 0) begin
                 incoming_tap = int'(cuwb_model_fp_result(FP_PRE_TAP));
-                incoming_at = t + PRE_PENDING;
+                incoming_at = t + PRE_READY;
               end
             end
           end
@@ -622,7 +658,7 @@ module tb_fp;
     repeat (random.range(0, 3)) begin
       add_pre_pass(plan, cfg, random.range(0, 30));
       last = plan.now() - 1;
-      plan.mark_blk_start(last + random.range(PRE_PENDING - 3, PRE_PENDING + 60));
+      plan.mark_blk_start(last + random.range(PRE_READY - 3, PRE_READY + 60));
       plan.idle(random.range(PRE_DONE + 1, 80));
     end
     match_at = plan.now() + random.range(0, 20);
@@ -657,54 +693,53 @@ module tb_fp;
     finish(name, before_passed, before_failed);
   endtask
 
-  // publication and freeze rules on preamble passes, with a short STS pass to read pre_fp
+  // freeze rules on preamble passes, with a short STS pass to read pre_fp
   task automatic publication(string name, int unsigned seed, int variant);
     fp_schedule plan = new();
     fp_config cfg = new();
     int before_passed = sb.passed;
     int before_failed = sb.failed;
     int last;
+    int first;
     cfg.code_len = 31;
     cfg.spread = 4;
+    if (variant == 3) cfg.sts_offset = 200;
     start(name, seed, cfg);
     plan.idle(4);
     add_pre_pass(plan, cfg, 0);
     last = plan.now() - 1;
     case (variant)
-      // block start one cycle too early, then the match
-      0: begin
-        plan.mark_blk_start(last + PRE_PENDING - 1);
-        plan.mark_match(last + PRE_PENDING + 5, 3);
+      // match one cycle before the result is ready, which is waited for
+      0: plan.mark_match(last + PRE_READY - 1, 3);
+
+      // match in the cycle in which the result is ready
+      1: plan.mark_match(last + PRE_READY, -3);
+
+      // match on the first tap of a second pass, which outlasts the wait limit
+      2, 3: begin
+        plan.idle(PRE_DONE + 5);
+        first = plan.now();
+        add_pre_pass(plan, cfg, 0);
+        plan.mark_match(first, 1);
       end
-      // block start on the first publishable cycle
-      1: begin
-        plan.mark_blk_start(last + PRE_PENDING);
-        plan.mark_match(last + PRE_PENDING + 5, -3);
-      end
-      // publication and match in one cycle
-      2: begin
-        plan.mark_blk_start(last + PRE_PENDING + 10);
-        plan.mark_match(last + PRE_PENDING + 10, 1);
-      end
-      // a second pass replaces a pending result, then a block start publishes it
-      3: begin
+
+      // a second pass replaces the first result well before the match
+      4: begin
         plan.idle(PRE_DONE + 2);
         add_pre_pass(plan, cfg, 5);
         last = plan.now() - 1;
-        plan.mark_blk_start(last + PRE_PENDING + 2);
-        plan.mark_match(last + PRE_PENDING + 40, 0);
+        plan.mark_match(last + PRE_READY + 40, 0);
       end
-      // pass in progress at the match is not published
-      4: begin
-        plan.mark_blk_start(last + PRE_PENDING);
+
+      // match late in a second pass, whose result comes within the limit
+      5: begin
         plan.idle(PRE_DONE + 5);
         add_pre_pass(plan, cfg, 0);
-        plan.mark_match(plan.now() - 40, 7);
-        last = plan.now() - 1;
-        plan.mark_blk_start(last + PRE_PENDING + 1);
+        plan.mark_match(plan.now() - 20, 7);
       end
-      // a pass with no first path leaves the pending result
-      5: begin
+
+      // match during the evaluation of a pass without a first path
+      6: begin
         cir_shape quiet = new(cfg.sym_smp());
         int order[$];
         quiet.noise(random, 1000.0);
@@ -712,15 +747,24 @@ module tb_fp;
         plan.idle(PRE_DONE + 2);
         void'(plan.pass(random, quiet, order, 1'b0, 0));
         last = plan.now() - 1;
-        plan.mark_blk_start(last + PRE_PENDING + 3);
-        plan.mark_match(last + PRE_PENDING + 20, 2);
+        plan.mark_match(last + 10, 2);
       end
-      // no block start at all, so the match takes the peak tap
+
+      // no pass with a first path, so F is the peak tap
       default: begin
+        cir_shape quiet = new(cfg.sym_smp());
+        int order[$];
+        quiet.noise(random, 1000.0);
+        order_ascending(cfg.sym_smp(), order);
+        plan = new();
+        plan.idle(4);
+        void'(plan.pass(random, quiet, order, 1'b0, 0));
+        last = plan.now() - 1;
         plan.mark_match(last + 80, -7);
       end
     endcase
-    plan.idle(PRE_PENDING + 70);
+    plan.mark_blk_start(plan.now() + 3);
+    plan.idle(PRE_READY + cfg.wait_limit() + 20);
     void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
     env.run(plan);
     finish(name, before_passed, before_failed);
@@ -738,7 +782,7 @@ module tb_fp;
     start(name, seed, cfg);
     plan.idle(4);
     add_pre_pass(plan, cfg, 0);
-    plan.mark_blk_start(plan.now() + PRE_PENDING);
+    plan.mark_blk_start(plan.now() + PRE_READY);
     plan.mark_match(plan.now() + 2, 5);
     plan.idle(4);
     first = plan.now();
@@ -828,8 +872,8 @@ module tb_fp;
     order_ascending(n, order);
     order.shuffle();
     void'(plan.pass(random, shape, order, 1'b0, 10));
-    plan.mark_blk_start(plan.now() - 1 + PRE_PENDING);
-    plan.mark_match(plan.now() + 3, 0);
+    plan.mark_blk_start(plan.now() - 1 + PRE_READY);
+    plan.mark_match(plan.now() - 1 + PRE_READY + 3, 0);
     plan.idle(10);
     void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
     env.run(plan);
@@ -860,7 +904,7 @@ module tb_fp;
     packet("full_scale", seed + 10, cfg, 5);
 
     // publication and freeze
-    for (int k = 0; k < 7; k++) publication($sformatf("publication_%0d", k), seed + 20 + k, k);
+    for (int k = 0; k < 8; k++) publication($sformatf("publication_%0d", k), seed + 20 + k, k);
 
     // abort during the STS pass, during its evaluation, then a packet
     abort_case("abort_in_pass", seed + 30, 100);
