@@ -121,7 +121,7 @@ package cuwb_tb_pkg;
     regs.push_back(reg_spec(12'h020, "CNT_FALSE_DET", ACCESS_CLEAR, 1, 0, 0));
     regs.push_back(reg_spec(12'h024, "CNT_SFD_TO", ACCESS_CLEAR, 1, 0, 0));
     regs.push_back(reg_spec(12'h040, "PRE_CFG", ACCESS_RW, 1, 32'h0000_047F, 32'h0000_1F7F));
-    regs.push_back(reg_spec(12'h044, "ACQ_CFG", ACCESS_RW, 1, 32'h0000_0280, 32'h0000_7FFF));
+    regs.push_back(reg_spec(12'h044, "ACQ_CFG", ACCESS_RW, 1, 32'h0080_0280, 32'h00FF_FFFF));
     regs.push_back(reg_spec(12'h048, "NCO_START", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
     regs.push_back(reg_spec(12'h04C, "BIN_STEP", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
     regs.push_back(reg_spec(12'h050, "SFD_CFG", ACCESS_RW, 1, 32'h0100_8008, 32'h0FFF_FF7F));
