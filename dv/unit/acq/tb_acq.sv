@@ -49,10 +49,10 @@ package tb_acq_pkg;
   localparam int REG_ACQ_CFG = 'h044;
   localparam int REG_PRE_CODE0 = 'h080;
 
-  localparam int ACQ_PEAK_LAG = 0;
   localparam int ACQ_OUTCOME = 4;
   localparam int ACQ_CONFIRMED = 5;
   localparam int ACQ_QUALIFIED = 8;
+  localparam int ACQ_CAND_LAG = 11;
 
   // outputs of the cycle-level model
   localparam int OUT_NCO_VALID = 0;
@@ -328,7 +328,7 @@ package tb_acq_pkg;
         int at = outcome_cycle(start);
         expected_event[at] = outcome;
         if (outcome == OUT_CONFIRM) begin
-          event_lag[at] = int'(cuwb_model_acq_result(ACQ_PEAK_LAG));
+          event_lag[at] = int'(cuwb_model_acq_result(ACQ_CAND_LAG));
           event_grid[at] = (2 * block * pkt.b() + event_lag[at]) % (1 << SIDX_W);
         end
       end
