@@ -39,7 +39,7 @@ REG_SFD_PAT0 = 0x0A0
 
 # RES_FREQ accuracy and the preamble it needs, with and without the sweep
 FREQ_TOL = 16
-FREQ_PSR_SWEEP = 312
+FREQ_PSR_SWEEP = 384
 FREQ_PSR_CENTRED = 184
 
 # DONE and every event that ends a packet without a result
@@ -79,6 +79,7 @@ DEFAULTS = {
     "sfd_timeout": 256,
     "decoy_psr": 0,
     "decoy_gap_chips": 0,
+    "noise_only": 0,
     "sat_bursts": 1,
     "sat_len": 64,
     "sat_db": 10.0,
@@ -88,7 +89,7 @@ DEFAULTS = {
 
 # written only when a case sets one of their fields
 OPTIONAL_REGS = {
-    REG_ACQ_CFG: [("det_factor", 0, 0x80), ("lag_tol", 8, 2), ("bin_count", 12, 0)],
+    REG_ACQ_CFG: [("det_factor", 0, 0x80), ("lag_tol", 8, 2), ("bin_count", 12, 0), ("conf_factor", 16, 0x80)],
     REG_NCO_START: [("nco_start", 0, 0)],
     REG_BIN_STEP: [("bin_step", 0, 0)],
     REG_FE_CFG: [("dc_shift", 0, 10), ("blank_hold", 8, 4), ("drift_ratio", 16, 0x2000)],
@@ -468,6 +469,12 @@ def generate(case, seed=None):
     fp_snr_post = 10 * np.log10(total_pulses * fp_power / noise_power)
     noise = np.sqrt(noise_power / 2) * (rng["noise"].standard_normal(len(clean)) + 1j * rng["noise"].standard_normal(len(clean)))
 
+    # The packet is laid out and its noise drawn as usual, then the signal is
+    # left out, so a noise-only case keeps the timing and receive window of
+    # the same case with a packet.
+    if case["noise_only"]:
+        clean = np.zeros_like(clean)
+
     # continuous-wave interferer, switched on at cw_start_chip from the rmarker
     tone_power = 0.0
     tone_start = 0
@@ -491,7 +498,10 @@ def generate(case, seed=None):
     seen_power = tone_power if tone_start <= 2 * start_chip else 0.0
     in_gain = clean[:tone_start] if tone_start > 2 * start_chip else clean
     peak = max(np.max(np.abs(in_gain.real)), np.max(np.abs(in_gain.imag)))
-    scale = min(case["adc_rms"] / np.sqrt((signal_power + noise_power + seen_power) / 2), case["adc_peak"] / peak)
+    seen_signal = 0.0 if case["noise_only"] else signal_power
+    scale = case["adc_rms"] / np.sqrt((seen_signal + noise_power + seen_power) / 2)
+    if peak > 0:
+        scale = min(scale, case["adc_peak"] / peak)
 
     # saturating bursts, a constant envelope above full scale that clips every sample
     ratio = 1.0 + case["ppm"] * 1e-6
