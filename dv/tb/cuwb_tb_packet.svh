@@ -4,6 +4,12 @@ typedef enum int {
 } channel_e;
 
 typedef enum int {
+  OFFSET_NONE,
+  OFFSET_CENTRED,
+  OFFSET_SWEEP
+} offset_e;
+
+typedef enum int {
   ACTION_NONE,
   ACTION_ABORT,
   ACTION_RESET,
@@ -33,10 +39,16 @@ class tb_packet;
   localparam int SFD_MAX = 64;
   localparam int GAP_MAX = 32'h000F_FFF8;
 
-  // Carrier and sample-clock offsets stay at zero until the frequency sweep
-  // and carrier loop exist, because NCO_START alone cannot follow the sample
-  // clock and the aligner would have to move.
-  localparam int PPM_MAX = 0;
+  // Offsets up to 40 ppm, as NCO increments of 2^-24 cycle per sample on
+  // channel 9. A packet with an offset gets the preamble that the frequency
+  // limits of the interface specification ask for, so it is long and drawn
+  // less often. Most of those stay within PRE_CHIPS_MAX chips of preamble.
+  localparam int PPM_MAX = 40;
+  localparam real INC_PER_PPM = 134.217728;
+  localparam int FREQ_MAX = 5368;
+  localparam int PSR_CENTRED = 184;
+  localparam int BLOCKS_AFTER_SWEEP = 28;
+  localparam int PRE_CHIPS_MAX = 131072;
 
   // simulation budget per packet in 512-chip units of STS
   int unsigned sts_budget = 64;
@@ -59,6 +71,7 @@ class tb_packet;
   rand int unsigned sfd_thr;
   rand int unsigned sfd_timeout;
   rand int unsigned det_factor;
+  rand int unsigned conf_factor;
   rand int unsigned lag_tol;
 
   // STS layout
@@ -83,8 +96,14 @@ class tb_packet;
   rand channel_e channel;
   rand int snr_db;
   rand int unsigned fp_below_db;
-  rand int ppm;
+  rand offset_e offset_mode;
+  rand int freq_inc;
   rand int nco_start;
+  rand int bin_count;
+  rand int bin_step;
+  rand int bin_offset;
+  rand int bin_delta;
+  rand int symbol_chips;
   rand bit interferer;
   rand int unsigned cw_db;
   rand int cw_freq_khz;
@@ -112,6 +131,8 @@ class tb_packet;
   int unsigned pick_snr;
   int unsigned pick_action;
   int unsigned pick_interferer;
+  int unsigned pick_offset;
+  int unsigned pick_long;
   int hint_action;
   int hint_action_beat;
   int hint_action_flush;
@@ -129,6 +150,7 @@ class tb_packet;
   int hint_cw_freq_khz;
   int hint_dc_shift;
   int hint_det_factor;
+  int hint_conf_factor;
   int hint_fp_below_db;
   int hint_gap;
   int hint_lag_tol;
@@ -151,6 +173,12 @@ class tb_packet;
   int hint_sts_offset;
   int hint_sts_stall_pct;
   int hint_win_pre;
+  int hint_freq_inc;
+  int hint_nco_start;
+  int hint_bin_count;
+  int hint_bin_step;
+  int hint_bin_offset;
+  int hint_bin_delta;
   bit [63:0] hint_bits[4];
 
   // filled after randomize
@@ -166,12 +194,14 @@ class tb_packet;
     code_ternary -> code_len inside {31, 52, 91, 124};
     code_shift < code_len;
     code_step inside {[1:126]};
-    psr inside {[32:64]};
+    symbol_chips == code_len * spread;
+    psr inside {[32:496]};
     sfd_len inside {[4:64]};
     sfd_thr inside {[64:192]};
-    sfd_timeout inside {[16:400]};
+    sfd_timeout inside {[16:1024]};
     det_factor inside {[96:160]};
-    lag_tol inside {[1:4]};
+    conf_factor inside {[96:160]};
+    lag_tol inside {[0:4]};
   }
 
   constraint c_weights {
@@ -179,6 +209,8 @@ class tb_packet;
     (pick_snr < 80) -> snr_db >= 8;
     (pick_action < 45) == (action == ACTION_NONE);
     (pick_interferer < 20) == interferer;
+    (pick_offset < 70) == (offset_mode == OFFSET_NONE);
+    (pick_offset >= 85) == (offset_mode == OFFSET_SWEEP);
     (pick_gap < 40) -> gap == 0;
     (pick_gap >= 40 && pick_gap < 50) -> gap == 8;
     (pick_size < 90 && !(pick_extreme inside {[24:31]})) -> seg_count * seg_len <= sts_budget;
@@ -222,11 +254,37 @@ class tb_packet;
   constraint c_channel {
     snr_db inside {[-4:25]};
     fp_below_db inside {[0:12]};
-    ppm inside {[-PPM_MAX:PPM_MAX]};
-    nco_start == 0;
+    freq_inc inside {[-FREQ_MAX:FREQ_MAX]};
     cw_db inside {[0:25]};
     cw_freq_khz inside {[-200000:200000]};
     adc_peak inside {[64:192]};
+  }
+
+  // Sweep bins are at most half a turn per block, 2^22 / (8 * symbol_chips),
+  // and the centred draw starts within half a turn of the offset. The sweep
+  // puts the offset within half a step of one of its bins, takes the
+  // confirmation settings of the wide search and counts two blocks for every
+  // other bin ahead of the 28 blocks of the rest of the limit.
+  constraint c_offset {
+    nco_start inside {[-8192:8192]};
+    bin_count inside {[0:15]};
+    bin_step inside {[0:8192]};
+    bin_offset inside {[-8:8]};
+    bin_delta inside {[-4096:4096]};
+    bin_step * symbol_chips <= 1 << 19;
+    offset_mode == OFFSET_NONE -> freq_inc == 0 && nco_start == 0 && bin_count == 0 && bin_step == 0 && psr <= 64;
+    offset_mode == OFFSET_CENTRED -> bin_count == 0 && bin_step == 0 && psr >= PSR_CENTRED && psr <= PSR_CENTRED + 32 &&
+                                     (freq_inc - nco_start) * symbol_chips <= 1 << 19 &&
+                                     (nco_start - freq_inc) * symbol_chips <= 1 << 19;
+    offset_mode == OFFSET_SWEEP -> bin_count >= 1 && bin_step >= 256 && 2 * bin_offset >= -bin_count &&
+                                   2 * bin_offset <= bin_count + 1 && 2 * bin_delta >= -bin_step &&
+                                   2 * bin_delta <= bin_step && freq_inc == nco_start + bin_offset * bin_step + bin_delta &&
+                                   conf_factor == 'h70 && lag_tol == 0 &&
+                                   psr >= 8 * (2 * bin_count + BLOCKS_AFTER_SWEEP) &&
+                                   psr <= 8 * (2 * bin_count + BLOCKS_AFTER_SWEEP) + 32;
+    offset_mode != OFFSET_NONE -> sfd_timeout >= psr + sfd_len + 16 && action == ACTION_NONE &&
+                                  seg_count * seg_len <= sts_budget && gap <= 16384;
+    (offset_mode != OFFSET_NONE && pick_long >= 20) -> psr * symbol_chips <= PRE_CHIPS_MAX;
   }
 
   constraint c_timing {
@@ -237,7 +295,7 @@ class tb_packet;
   // Actions need a packet that reaches its result, so they come with a
   // clean channel and standard codes.
   constraint c_action {
-    action != ACTION_NONE -> snr_db >= 8 && code_ternary && sfd_thr <= 160 && det_factor <= 144 &&
+    action != ACTION_NONE -> snr_db >= 8 && code_ternary && sfd_thr <= 160 && det_factor <= 144 && conf_factor <= 144 &&
                              sfd_len >= 8 && !interferer && seg_count * seg_len <= 64 && gap <= 16384;
     point_offset inside {[-4:4]};
     point_segment < seg_count;
@@ -263,12 +321,19 @@ class tb_packet;
     soft sfd_thr == hint_sfd_thr;
     soft sfd_timeout == hint_sfd_timeout;
     soft det_factor == hint_det_factor;
+    soft conf_factor == hint_conf_factor;
     soft lag_tol == hint_lag_tol;
     soft seg_count == hint_seg_count;
     soft seg_len == hint_seg_len;
     soft gap == hint_gap;
     soft sts_offset == hint_sts_offset;
     soft win_pre == hint_win_pre;
+    soft freq_inc == hint_freq_inc;
+    soft nco_start == hint_nco_start;
+    soft bin_count == hint_bin_count;
+    soft bin_step == hint_bin_step;
+    soft bin_offset == hint_bin_offset;
+    soft bin_delta == hint_bin_delta;
     soft dc_shift == hint_dc_shift;
     soft blank_hold == hint_blank_hold;
     soft noise_factor == hint_noise_factor;
@@ -379,8 +444,11 @@ class tb_packet;
   // solver moves a target only where it breaks one of them.
   function void pre_randomize();
     tb_random picker = new(draw_seed ^ 32'h7C0F_FEE1);
+    tb_random offset_picker = new(draw_seed ^ 32'h0FF5_E7A1);
     int ternary_lengths[4] = '{31, 52, 91, 124};
     int length;
+    int turn;
+    int needed;
 
     pick_code = picker.range(0, 99);
     pick_extreme = picker.range(0, 99);
@@ -390,7 +458,17 @@ class tb_packet;
     pick_action = picker.range(0, 99);
     pick_interferer = picker.range(0, 99);
 
+    // offsets come from a stream of their own, so a packet without offset
+    // keeps the draw it had before offsets existed
+    pick_offset = offset_picker.range(0, 99);
+    pick_long = offset_picker.range(0, 99);
+
     // keep the weights from contradicting each other
+    if (pick_offset >= 70) begin
+      pick_action %= 45;
+      if (pick_size >= 90) pick_size -= 90;
+      if (pick_extreme inside {[24:31], [48:51]}) pick_extreme = 99;
+    end
     if (pick_action >= 45) begin
       if (pick_extreme < 40 || pick_extreme inside {[48:51]}) pick_extreme = 99;
       if (pick_code >= 75) pick_code -= 75;
@@ -440,6 +518,35 @@ class tb_packet;
     hint_action_beat = picker.range(0, 127);
     hint_action_flush = picker.range(0, 1);
     foreach (hint_bits[i]) hint_bits[i] = {picker.next(), picker.next()};
+
+    // offset, sweep and the preamble they need
+    hint_conf_factor = offset_picker.chance(60) ? 'h80 : offset_picker.range(96, 160);
+    turn = (1 << 20) / (hint_code_len * hint_spread);
+    hint_freq_inc = 0;
+    hint_nco_start = 0;
+    hint_bin_count = 0;
+    hint_bin_step = 0;
+    hint_bin_offset = 0;
+    hint_bin_delta = 0;
+    if (pick_offset >= 70 && pick_offset < 85) begin
+      hint_freq_inc = offset_picker.range(-FREQ_MAX, FREQ_MAX);
+      hint_nco_start = hint_freq_inc + offset_picker.range(-turn / 2, turn / 2);
+      hint_psr = offset_picker.range(PSR_CENTRED, PSR_CENTRED + 32);
+    end else if (pick_offset >= 85) begin
+      hint_bin_step = offset_picker.chance(70) ? turn / 2 : offset_picker.range(turn / 4, turn / 2);
+      hint_nco_start = offset_picker.range(-256, 256);
+      hint_bin_offset = offset_picker.range(-7, 8);
+      hint_bin_delta = offset_picker.range(-hint_bin_step / 2, hint_bin_step / 2);
+      hint_freq_inc = hint_nco_start + hint_bin_offset * hint_bin_step + hint_bin_delta;
+      while (hint_freq_inc > FREQ_MAX || hint_freq_inc < -FREQ_MAX) begin
+        hint_bin_offset -= hint_bin_offset > 0 ? 1 : -1;
+        hint_freq_inc = hint_nco_start + hint_bin_offset * hint_bin_step + hint_bin_delta;
+      end
+      needed = hint_bin_offset > 0 ? 2 * hint_bin_offset - 1 : -2 * hint_bin_offset;
+      hint_bin_count = offset_picker.range(needed > 1 ? needed : 1, needed + 3 < 15 ? needed + 3 : 15);
+      hint_psr = 8 * (2 * hint_bin_count + BLOCKS_AFTER_SWEEP) + offset_picker.range(0, 32);
+    end
+    if (pick_offset >= 70) hint_sfd_timeout = hint_psr + hint_sfd_len + 16 + offset_picker.range(0, 64);
   endfunction
 
   function void post_randomize();
@@ -486,6 +593,7 @@ class tb_packet;
     $fdisplay(fd, "sfd_thr %0d", sfd_thr);
     $fdisplay(fd, "sfd_timeout %0d", sfd_timeout);
     $fdisplay(fd, "det_factor %0d", det_factor);
+    $fdisplay(fd, "conf_factor %0d", conf_factor);
     $fdisplay(fd, "lag_tol %0d", lag_tol);
     $fdisplay(fd, "seg_count %0d", seg_count);
     $fdisplay(fd, "seg_len %0d", seg_len);
@@ -505,8 +613,10 @@ class tb_packet;
     else $fdisplay(fd, "channel multipath");
     $fdisplay(fd, "snr_db %0d", snr_db);
     $fdisplay(fd, "fp_below_db_max %0d", fp_below_db);
-    $fdisplay(fd, "ppm %0d", ppm);
+    $fdisplay(fd, "ppm %0.6f", real'(freq_inc) / INC_PER_PPM);
     $fdisplay(fd, "nco_start %0d", nco_start);
+    $fdisplay(fd, "bin_count %0d", bin_count);
+    $fdisplay(fd, "bin_step %0d", bin_step);
     if (interferer) begin
       $fdisplay(fd, "cw_db %0d", cw_db);
       $fdisplay(fd, "cw_freq_mhz %0.3f", real'(cw_freq_khz) / 1000.0);

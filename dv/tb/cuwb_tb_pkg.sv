@@ -215,6 +215,7 @@ package cuwb_tb_pkg;
     int reg_check = 0;
     int expect_no_fp = 0;
     int expect_inconsistent = 0;
+    int expect_confirm = 1;
     int random = 0;
     int apb_idle_max = 0;
     string steps[$];
@@ -262,6 +263,7 @@ package cuwb_tb_pkg;
         if (key == "reg_check") reg_check = value.atoi();
         if (key == "expect_no_fp") expect_no_fp = value.atoi();
         if (key == "expect_inconsistent") expect_inconsistent = value.atoi();
+        if (key == "expect_confirm") expect_confirm = value.atoi();
         if (key == "random") random = value.atoi();
         if (key == "apb_idle_max") apb_idle_max = value.atoi();
         if (key == "steps") split(value, ",", steps);
@@ -1024,6 +1026,31 @@ package cuwb_tb_pkg;
       end
       cover_outcome(events, res_flags);
       $display("INFO case %s ended with EVENTS 0x%03h RES_FLAGS 0x%08h", tc.name, events, res_flags);
+    endtask
+
+    // A packet that must not confirm ends at the receive timeout. The model
+    // gives the counters and the preamble CIR that it leaves.
+    task no_confirm_end();
+      logic [31:0] events;
+      logic [31:0] status;
+      logic [63:0] res_ts;
+      logic [31:0] res_flags;
+      int unsigned words[];
+
+      apb.read(REG_EVENTS, events);
+      apb.read(REG_STATUS, status);
+      sb.check("EVENTS PRE_CONFIRM", 0, events & EV_PRE_CONFIRM);
+      sb.check("EVENTS DONE", 0, events & EV_DONE);
+      sb.check("EVENTS RX_TIMEOUT and ABORTED", EV_RX_TIMEOUT | EV_ABORTED, events & (EV_RX_TIMEOUT | EV_ABORTED));
+      model.evaluate(t0());
+      if (!model.ok) return;
+      sb.check("EVENTS against the model", model.events(), events);
+      sb.check("STATUS BUSY, PHASE and RESULT_VALID", model.reg_value(REG_STATUS) & 32'h4F, status & 32'h4F);
+      compare_results(res_ts, res_flags);
+      compare_cir(0, 0, CIR_PRE_TAPS, words);
+      compare_cir(0, 1, CIR_PRE_TAPS, words);
+      cover_outcome(events, res_flags);
+      $display("INFO case %s ended with EVENTS 0x%03h", tc.name, events);
     endtask
 
     task compare_cir(bit mem, int field, int taps, ref int unsigned words[]);
@@ -1826,6 +1853,10 @@ package cuwb_tb_pkg;
       wait_packet_end();
       if (tc.random != 0) begin
         random_end();
+        return;
+      end
+      if (tc.expect_confirm == 0) begin
+        no_confirm_end();
         return;
       end
       check_end_of_packet(events);
