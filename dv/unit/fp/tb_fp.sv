@@ -694,7 +694,7 @@ module tb_fp;
   endtask
 
   // freeze rules on preamble passes, with a short STS pass to read pre_fp
-  task automatic publication(string name, int unsigned seed, int variant);
+  task automatic freeze_case(string name, int unsigned seed, int variant);
     fp_schedule plan = new();
     fp_config cfg = new();
     int before_passed = sb.passed;
@@ -903,8 +903,8 @@ module tb_fp;
     for (int k = 0; k < 4; k++) packet($sformatf("noise_only_%0d", k), seed + 5 + k, cfg, 4);
     packet("full_scale", seed + 10, cfg, 5);
 
-    // publication and freeze
-    for (int k = 0; k < 8; k++) publication($sformatf("publication_%0d", k), seed + 20 + k, k);
+    // freeze at the match and the wait for a pass
+    for (int k = 0; k < 8; k++) freeze_case($sformatf("freeze_%0d", k), seed + 20 + k, k);
 
     // abort during the STS pass, during its evaluation, then a packet
     abort_case("abort_in_pass", seed + 30, 100);
