@@ -376,19 +376,17 @@ void cuwb_model_fp_start(int sts) {
 
 void cuwb_model_fp_tap(int addr, unsigned long long pow) { unit().fp.tap(addr, pow); }
 
-void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int pre_found, int slip, unsigned frac_sum, int frac_rmarker) {
+void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker) {
   UnitState& u = unit();
   u.fp_eval = u.fp.evaluate();
-  if (u.fp_sts)
-    u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), pre_fp, pre_found != 0, slip, frac_sum,
-                                  unsigned(frac_rmarker));
+  if (u.fp_sts) u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), pre_fp, slip, frac_sum, unsigned(frac_rmarker));
 }
 
-void cuwb_model_fp_eval(int win_base, int pre_fp, int pre_found) {
+void cuwb_model_fp_eval(int win_base, int pre_fp) {
   // a fraction of 128 at every pulse and at the rmarker makes the aligner term zero
   Config cfg = unit().regs.config();
   unsigned pulses = unsigned(cfg.seg_count * cfg.seg_len * 64);
-  cuwb_model_fp_eval_ts(win_base, pre_fp, pre_found, 0, 128 * pulses, 128);
+  cuwb_model_fp_eval_ts(win_base, pre_fp, 0, 128 * pulses, 128);
 }
 
 long long cuwb_model_fp_result(int field) {

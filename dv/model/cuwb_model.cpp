@@ -92,8 +92,8 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     fe.cycle(t, acq.nco(t), acq_evt.confirm, feed_evt.done, abort);
     acq.cycle(t, smp, sym, sfd_evt.match, sfd_evt.timeout, abort);
     sfd.cycle(t, smp, blk, acq_evt, abort);
-    fp.cycle(t, pre_cir, sts_cir, sfd_evt.match, feed.win_base(), fe.slip(t), feed.frac_sum,
-             feed.frac_rmarker, abort);
+    fp.cycle(t, pre_cir, sts_cir, acq_evt, sfd_evt, feed.win_base(), fe.slip(t), feed.frac_sum, feed.frac_rmarker,
+             abort);
     corr.cycle(t, smp_sts, pulse, abort);
     comb.cycle(t, bank, corr, abort);
 
@@ -134,6 +134,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
       captured.valid = true;
       captured.no_fp = fp_res.no_fp;
       captured.inconsistent = fp_res.inconsistent;
+      captured.pre_none = fp_res.pre_none;
       captured.ts_rel = fp_res.ts_rel;
       captured.fp_tap = fp_res.fp_tap;
       captured.fp_frac = fp_res.fp_frac;
@@ -205,7 +206,7 @@ uint32_t Model::reg(int addr) const {
     int64_t ts = zext(uint64_t(t0 + r.ts_rel), TS_W);
     switch (addr) {
       case REG_RES_FLAGS:
-        return 1u | (r.no_fp << 1) | (r.inconsistent << 2) | (r.noncoh << 3) | (r.gain_changed << 4) |
+        return 1u | (r.no_fp << 1) | (r.inconsistent << 2) | (r.noncoh << 3) | (r.gain_changed << 4) | (r.pre_none << 5) |
                (uint32_t(r.reliable & 0xF) << 8);
       case REG_RES_TS_LO:
         return uint32_t(ts);

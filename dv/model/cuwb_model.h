@@ -76,11 +76,10 @@ int cuwb_model_corr_ready(int field);
 // cuwb_fp: one pass of taps, then the evaluation
 void cuwb_model_fp_start(int sts);
 void cuwb_model_fp_tap(int addr, unsigned long long pow);
-// Evaluates the pass; win_base, pre_fp and pre_found (F came from a pass result) are used by the STS pass
-// only, with no aligner terms.
-void cuwb_model_fp_eval(int win_base, int pre_fp, int pre_found);
+// Evaluates the pass; win_base and pre_fp are used by the STS pass only, with no aligner terms.
+void cuwb_model_fp_eval(int win_base, int pre_fp);
 // The same with the aligner terms of the timestamp (slip at the match, fraction sum, fraction at the RMARKER).
-void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int pre_found, int slip, unsigned frac_sum, int frac_rmarker);
+void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker);
 // Result of the last evaluation, field as CUWB_FP_* below.
 long long cuwb_model_fp_result(int field);
 

@@ -336,16 +336,21 @@ BlockResult Acq::correlate(int64_t block) {
   return result;
 }
 
-// power at the candidate lag, on the scaling of the block's own detection
+// Power at the candidate lag, on the scaling of the block's own detection.
+// The confirmed lag looks at least one lag either side, because the path
+// drifts by up to a third of a sample per block before confirmation.
 void Acq::candidate_test(BlockResult& result, int lag) const {
   result.cand_lag = -1;
   result.cand_pow = 0;
+  uint64_t lag_pow = 0;
   for (int l = 0; l < n_; ++l) {
-    if (dist(l, lag) > cfg_.lag_tol) continue;
+    int d = dist(l, lag);
+    if (d > std::max(cfg_.lag_tol, 1)) continue;
     const Cplx& c = result.cir[l];
     uint64_t power = uint64_t(c.re * c.re + c.im * c.im);
-    if (result.cand_lag < 0 || power > result.cand_pow) {
-      result.cand_pow = power;
+    if (d <= cfg_.lag_tol) result.cand_pow = std::max(result.cand_pow, power);
+    if (result.cand_lag < 0 || power > lag_pow) {
+      lag_pow = power;
       result.cand_lag = l;
     }
   }

@@ -55,13 +55,15 @@ void FirstPath::arm(const Config& config) {
   freeze_cycle = -1;
   pre_results.clear();
   last_sts_eval = FpEval();
-  available_valid_ = false;
+  kept_.clear();
   incoming_cycle_ = -1;
-  pre_receiving_ = false;
-  pre_ready_cycle_ = -1;
-  wait_until_ = -1;
-  wait_ready_ = -1;
-  match_cycle_ = -1;
+  pass_end_ = 0;
+  pass_epoch_ = 0;
+  epoch_ = 0;
+  block_starts_ = 0;
+  confirm_lag_ = 0;
+  matched_ = false;
+  slip_taken_ = false;
   slip_ = 0;
   done_cycle_ = -1;
   result_ = FpResult();
@@ -194,15 +196,8 @@ FpEval FirstPath::evaluate() {
   return eval;
 }
 
-int FirstPath::wait_limit() const {
-  int peak = cfg_.peak_tap();
-  int base = std::max(0, peak + peak / 4 - NTAP);
-  int64_t spare = (int64_t(base) - peak - cfg_.win_pre) >> 1;
-  return int(std::min<int64_t>(4095, 249 + cfg_.spread + int64_t(cfg_.sts_offset) + spare));
-}
-
-FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, bool pre_found, int slip,
-                               uint64_t frac_sum, unsigned frac_rmarker) {
+FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, int slip, uint64_t frac_sum,
+                               unsigned frac_rmarker) {
   FpResult res;
   res.no_fp = eval.no_fp;
   res.peak_pow = eval.peak_code;
@@ -219,7 +214,7 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
   // consistency against the preamble first path
   bool far = std::llabs(pos - 64 * int64_t(cfg_.win_pre)) > 64 * int64_t(cfg_.cons_taps);
   uint32_t floor_code = pack_power(lin_power(fp_code) * cfg_.cons_pow / 256);
-  res.inconsistent = eval.no_fp || !pre_found || far || uint32_t(eval.window_code) < floor_code;
+  res.inconsistent = eval.no_fp || far || uint32_t(eval.window_code) < floor_code;
 
   if (eval.no_fp) return res;
   res.fp_tap = int(pos / 64);
@@ -234,15 +229,14 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
   return res;
 }
 
-void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool match, uint32_t win_base, int slip,
-                      uint64_t frac_sum, unsigned frac_rmarker, bool abort) {
+void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt,
+                      const SfdEvt& sfd_evt, uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker,
+                      bool abort) {
   if (abort) {
-    available_valid_ = false;
+    kept_.clear();
     incoming_cycle_ = -1;
-    pre_receiving_ = false;
-    pre_ready_cycle_ = -1;
-    wait_until_ = -1;
-    wait_ready_ = -1;
+    ++epoch_;
+    matched_ = false;
     frozen_valid = false;
     frozen_found = false;
     freeze_cycle = -1;
@@ -250,67 +244,74 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool ma
     return;
   }
 
-  // latest preamble result
+  // block count and confirmed lag place each pass
+  if (acq_evt.blk_start) ++block_starts_;
+  if (acq_evt.confirm) confirm_lag_ = acq_evt.lag;
+
+  // results from cycle 37 of their pass, the nine latest kept
   if (incoming_cycle_ == t) {
-    available_valid_ = true;
-    available_tap_ = incoming_tap_;
     incoming_cycle_ = -1;
-  }
-
-  // A pass whose first tap comes in the match cycle is in progress, so the
-  // first tap is seen before the freeze is decided.
-  const CirBeat& beat = pre.valid ? pre : sts;
-  if (beat.valid && beat.first && !sts.valid) {
-    pre_receiving_ = true;
-    pre_ready_cycle_ = -1;
-  }
-
-  // freeze at the match, or wait for the pass in progress
-  auto freeze = [&]() {
-    frozen_found = available_valid_;
-    frozen = available_valid_ ? available_tap_ : cfg_.peak_tap();
-    frozen_valid = true;
-    freeze_cycle = t;
-    wait_until_ = -1;
-    wait_ready_ = -1;
-  };
-  if (match && match_cycle_ < 0) {
-    match_cycle_ = t;
-    slip_ = slip;
-    bool in_progress = pre_receiving_ || pre_ready_cycle_ > t;
-    if (in_progress) {
-      wait_until_ = t + wait_limit();
-      wait_ready_ = pre_receiving_ ? -1 : pre_ready_cycle_;
-    } else {
-      freeze();
+    if (incoming_epoch_ == epoch_) {
+      kept_.push_back(incoming_);
+      if (int(kept_.size()) > KEPT) kept_.pop_front();
     }
-  } else if (wait_until_ >= 0 && (t == wait_until_ || t == wait_ready_)) {
-    freeze();
   }
 
   // passes
+  const CirBeat& beat = pre.valid ? pre : sts;
   if (beat.valid) {
-    if (beat.first) begin(sts.valid);
+    if (beat.first) {
+      begin(sts.valid);
+      if (!sts.valid) {
+        pass_end_ = 8 * int64_t(cfg_.sym_smp()) * std::max<int64_t>(block_starts_ - 1, 0) + confirm_lag_;
+        pass_epoch_ = epoch_;
+      }
+    }
     tap(beat.addr, beat.pow);
     if (beat.last) {
       FpEval eval = evaluate();
       if (!sts_) {
         int result = eval.no_fp ? -1 : eval.span_base + eval.fp_index;
         pre_results.emplace_back(t, result);
-        pre_receiving_ = false;
-        pre_ready_cycle_ = t + 37;
-        if (wait_until_ >= 0 && wait_ready_ < 0) wait_ready_ = std::min(pre_ready_cycle_, wait_until_);
         if (!eval.no_fp) {
           incoming_cycle_ = t + 37;
-          incoming_tap_ = result;
+          incoming_ = {result, pass_end_};
+          incoming_epoch_ = pass_epoch_;
         }
       } else {
         last_sts_eval = eval;
-        result_ = sts_result(eval, win_base, frozen_valid ? frozen : 0, frozen_valid && frozen_found, slip_, frac_sum,
-                             frac_rmarker);
+        result_ = sts_result(eval, win_base, frozen_valid ? frozen : 0, slip_, frac_sum, frac_rmarker);
+        result_.pre_none = frozen_valid && !frozen_found;
         done_cycle_ = t + 58;
       }
     }
+  }
+
+  // A timeout drops the kept results and every pass still in progress.
+  if (sfd_evt.timeout) {
+    kept_.clear();
+    ++epoch_;
+  }
+
+  // freeze from the latest pass whose block ends before the SFD
+  if (sfd_evt.match && !slip_taken_) {
+    slip_taken_ = true;
+    slip_ = slip;
+  }
+  if (sfd_evt.match && !matched_) {
+    matched_ = true;
+    int64_t sfd_start = int64_t(sfd_evt.rmarker) - int64_t(cfg_.sfd_len) * cfg_.sym_smp();
+    frozen_found = false;
+    for (auto it = kept_.rbegin(); it != kept_.rend(); ++it) {
+      if (it->end <= sfd_start) {
+        frozen_found = true;
+        frozen = it->tap;
+        break;
+      }
+    }
+    if (!frozen_found) frozen = cfg_.peak_tap();
+    frozen_valid = true;
+    freeze_cycle = t + 1;
   }
 }
 

@@ -50,8 +50,8 @@ void print_results(const Model& m) {
   std::printf("ts_rel %lld (%.4f samples)\n", (long long)r.ts_rel, r.ts_rel / 64.0);
   std::printf("fp_tap %d fp_frac %d pre_fp %d fp_pow 0x%04x peak_pow 0x%04x noise 0x%04x quality %d\n", r.fp_tap,
               r.fp_frac, r.pre_fp, r.fp_pow, r.peak_pow, r.noise, r.quality);
-  std::printf("no_fp %d inconsistent %d noncoh %d gain %d gain_changed %d slip %d\n", r.no_fp, r.inconsistent,
-              r.noncoh, r.gain, r.gain_changed, r.slip);
+  std::printf("no_fp %d inconsistent %d pre_none %d noncoh %d gain %d gain_changed %d slip %d\n", r.no_fp,
+              r.inconsistent, r.pre_none, r.noncoh, r.gain, r.gain_changed, r.slip);
 }
 
 void print_trace(const Model& m, bool full) {
@@ -245,8 +245,8 @@ int check_units(const Model& m) {
     unsigned long long power = m.result.noncoh ? m.comb.noncoh[k] : (unsigned long long)(a.re * a.re + a.im * a.im);
     cuwb_model_fp_tap(k, power);
   }
-  cuwb_model_fp_eval_ts(int(m.feed.win_base()), m.result.pre_fp, m.fp.frozen_found, m.fe.slip(m.sfd.match_cycle),
-                        unsigned(m.feed.frac_sum), int(m.feed.frac_rmarker));
+  cuwb_model_fp_eval_ts(int(m.feed.win_base()), m.result.pre_fp, m.fe.slip(m.sfd.match_cycle), unsigned(m.feed.frac_sum),
+                        int(m.feed.frac_rmarker));
   const PacketResult& r = m.result;
   bool fp_ok = cuwb_model_fp_result(CUWB_FP_NO_FP) == r.no_fp && cuwb_model_fp_result(CUWB_FP_TS_REL) == r.ts_rel &&
                cuwb_model_fp_result(CUWB_FP_TAP) == r.fp_tap && cuwb_model_fp_result(CUWB_FP_FRAC) == r.fp_frac &&

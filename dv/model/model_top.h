@@ -17,6 +17,7 @@ struct PacketResult {
   int fp_tap = 0;
   int fp_frac = 0;
   int pre_fp = 0;
+  bool pre_none = false;
   int fp_pow = 0;
   int peak_pow = 0;
   int noise = 0;

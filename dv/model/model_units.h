@@ -405,6 +405,7 @@ struct FpResult {
   int noise = 0;
   int quality = 0;
   int pre_fp = 0;
+  bool pre_none = false;
   int pos = 0;
   int64_t frac_term = 0;
   int span_first = 0;
@@ -433,9 +434,8 @@ unsigned __int128 lin_power(uint32_t code);
 class FirstPath {
  public:
   void arm(const Config& config);
-  void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool match, uint32_t win_base, int slip,
-             uint64_t frac_sum, unsigned frac_rmarker, bool abort);
-  int wait_limit() const;
+  void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt, const SfdEvt& sfd_evt,
+             uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool abort);
   PreFp pre_fp(int64_t t) const;
   bool done(int64_t t) const { return done_cycle_ == t; }
   const FpResult& result() const { return result_; }
@@ -445,8 +445,15 @@ class FirstPath {
   void geometry(int& base, int& length, int& noise_lo, int& noise_hi) const;
   void tap(int addr, uint64_t pow);
   FpEval evaluate();
-  FpResult sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, bool pre_found, int slip,
-                      uint64_t frac_sum, unsigned frac_rmarker);
+  FpResult sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, int slip, uint64_t frac_sum,
+                      unsigned frac_rmarker);
+
+  // preamble results kept for the freeze
+  static constexpr int KEPT = 9;
+  struct PreResult {
+    int tap = 0;
+    int64_t end = 0;
+  };
 
   int frozen = 0;
   bool frozen_valid = false;
@@ -465,15 +472,17 @@ class FirstPath {
   bool peak_seen_ = false;
   uint32_t window_code_ = 0;
   int noise_taps_ = 0;
-  bool available_valid_ = false;
-  int available_tap_ = 0;
+  std::deque<PreResult> kept_;
   int64_t incoming_cycle_ = -1;
-  int incoming_tap_ = 0;
-  bool pre_receiving_ = false;
-  int64_t pre_ready_cycle_ = -1;
-  int64_t wait_until_ = -1;
-  int64_t wait_ready_ = -1;
-  int64_t match_cycle_ = -1;
+  PreResult incoming_;
+  int incoming_epoch_ = 0;
+  int64_t pass_end_ = 0;
+  int pass_epoch_ = 0;
+  int epoch_ = 0;
+  int64_t block_starts_ = 0;
+  int confirm_lag_ = 0;
+  bool matched_ = false;
+  bool slip_taken_ = false;
   int slip_ = 0;
   int64_t done_cycle_ = -1;
   FpResult result_;

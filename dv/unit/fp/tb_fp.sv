@@ -28,13 +28,13 @@ package tb_fp_pkg;
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
   import "DPI-C" function void cuwb_model_fp_start(input int sts);
   import "DPI-C" function void cuwb_model_fp_tap(input int addr, input longint unsigned pow);
-  import "DPI-C" function void cuwb_model_fp_eval(input int win_base, input int pre_fp, input int pre_found);
-  import "DPI-C" function void cuwb_model_fp_eval_ts(input int win_base, input int pre_fp, input int pre_found,
-                                                     input int slip, input int unsigned frac_sum,
-                                                     input int frac_rmarker);
+  import "DPI-C" function void cuwb_model_fp_eval(input int win_base, input int pre_fp);
+  import "DPI-C" function void cuwb_model_fp_eval_ts(input int win_base, input int pre_fp, input int slip,
+                                                     input int unsigned frac_sum, input int frac_rmarker);
   import "DPI-C" function longint cuwb_model_fp_result(input int field);
 
   localparam int REG_PRE_CFG = 'h040;
+  localparam int REG_SFD_CFG = 'h050;
   localparam int REG_STS_CFG = 'h054;
   localparam int REG_STS_OFFSET = 'h05C;
   localparam int REG_FP_CFG = 'h064;
@@ -66,6 +66,7 @@ package tb_fp_pkg;
     int seg_len = 16;
     int win_pre = 32;
     int sts_offset = 0;
+    int sfd_len = 8;
     int noise_factor = 'hB0;
     int peak_frac = 'h04;
     int quantile = 32;
@@ -82,14 +83,6 @@ package tb_fp_pkg;
       return sym_smp() >= 4 * PRE_SPAN ? PRE_SPAN : sym_smp() / 4;
     endfunction
 
-    // cycles that the freeze waits for a pass in progress at the match
-    function int wait_limit();
-      int peak = peak_tap();
-      int base = peak + peak / 4 > NTAP ? peak + peak / 4 - NTAP : 0;
-      int limit = 249 + spread + sts_offset + ((base - peak - win_pre) >>> 1);
-      return limit < 4095 ? limit : 4095;
-    endfunction
-
     function void randomize_fields(rng random);
       int pairs[5][2] = '{'{31, 4}, '{64, 1}, '{127, 4}, '{64, 8}, '{127, 2}};
       int pick = random.range(0, 4);
@@ -98,6 +91,7 @@ package tb_fp_pkg;
       seg_count = random.range(1, 4);
       seg_len = random.chance(50) ? 16 : random.range(16, 256);
       win_pre = random.chance(50) ? 32 : random.range(0, 255);
+      sfd_len = random.chance(50) ? 8 : random.range(4, 64);
       sts_offset = random.range(0, 1 << 19);
       noise_factor = random.chance(50) ? 'hB0 : random.range(8, 255);
       peak_frac = random.chance(50) ? 'h04 : random.range(0, 255);
@@ -110,6 +104,7 @@ package tb_fp_pkg;
     function void write_model();
       cuwb_model_cfg_reset();
       cuwb_model_cfg_write(REG_PRE_CFG, code_len | (spread << 8));
+      cuwb_model_cfg_write(REG_SFD_CFG, sfd_len | ('h80 << 8) | (256 << 16));
       cuwb_model_cfg_write(REG_STS_CFG, (seg_count - 1) | (seg_len << 8) | (win_pre << 24));
       cuwb_model_cfg_write(REG_STS_OFFSET, sts_offset);
       cuwb_model_cfg_write(REG_FP_CFG, noise_factor | (peak_frac << 8) | (quantile << 16) | (run_len << 24));
@@ -122,7 +117,7 @@ package tb_fp_pkg;
       cfg.spread = SPREAD_W'(spread);
       cfg.det_factor = 8'h80;
       cfg.lag_tol = 4'd2;
-      cfg.sfd_len = 7'd8;
+      cfg.sfd_len = 7'(sfd_len);
       cfg.sfd_thr = 8'h80;
       cfg.sfd_timeout = 12'd256;
       cfg.seg_count_m1 = SEG_W'(seg_count - 1);
@@ -192,6 +187,10 @@ package tb_fp_pkg;
     bit blk_start[$];
     bit match[$];
     int slip[$];
+    int rmarker[$];
+    bit confirm[$];
+    int lag[$];
+    bit timeout[$];
     bit abort[$];
     int reset_at = -1;
 
@@ -202,6 +201,10 @@ package tb_fp_pkg;
         blk_start.push_back(1'b0);
         match.push_back(1'b0);
         slip.push_back(0);
+        rmarker.push_back(0);
+        confirm.push_back(1'b0);
+        lag.push_back(0);
+        timeout.push_back(1'b0);
         abort.push_back(1'b0);
       end
     endfunction
@@ -232,10 +235,22 @@ package tb_fp_pkg;
       blk_start[cycle] = 1'b1;
     endfunction
 
-    function void mark_match(int cycle, int slip_value);
+    function void mark_match(int cycle, int slip_value, int rmarker_value = 0);
       if (cycle >= now()) idle(cycle - now() + 1);
       match[cycle] = 1'b1;
       slip[cycle] = slip_value;
+      rmarker[cycle] = rmarker_value;
+    endfunction
+
+    function void mark_confirm(int cycle, int lag_value);
+      if (cycle >= now()) idle(cycle - now() + 1);
+      confirm[cycle] = 1'b1;
+      lag[cycle] = lag_value;
+    endfunction
+
+    function void mark_timeout(int cycle);
+      if (cycle >= now()) idle(cycle - now() + 1);
+      timeout[cycle] = 1'b1;
     endfunction
 
     function void mark_abort(int cycle);
@@ -247,6 +262,7 @@ package tb_fp_pkg;
   typedef struct {
     bit no_fp;
     bit inconsistent;
+    bit pre_none;
     longint ts_rel;
     int fp_tap;
     int fp_frac;
@@ -269,13 +285,16 @@ package tb_fp_pkg;
     int unsigned frac_rmarker;
 
     // expected state
-    bit available_valid;
-    int available_tap;
-    bit pre_receiving;
-    int pre_ready_at;
-    bit match_seen;
-    int wait_until;
-    int wait_ready;
+    int block_starts;
+    int confirm_lag;
+    int kept_tap[$];
+    longint kept_end[$];
+    longint pass_end;
+    int pass_epoch;
+    int epoch;
+    int incoming_epoch;
+    longint incoming_end;
+    bit matched;
     bit frozen;
     bit frozen_found;
     int frozen_tap;
@@ -310,12 +329,13 @@ package tb_fp_pkg;
     endfunction
 
     function void clear_expected();
-      available_valid = 1'b0;
-      pre_receiving = 1'b0;
-      pre_ready_at = -1;
-      match_seen = 1'b0;
-      wait_until = -1;
-      wait_ready = -1;
+      block_starts = 0;
+      confirm_lag = 0;
+      kept_tap.delete();
+      kept_end.delete();
+      pass_end = 0;
+      epoch = 0;
+      matched = 1'b0;
       frozen = 1'b0;
       frozen_found = 1'b0;
       slip_latched = 0;
@@ -354,6 +374,7 @@ package tb_fp_pkg;
       r.noise = int'(cuwb_model_fp_result(FP_NOISE));
       r.quality = int'(cuwb_model_fp_result(FP_QUALITY));
       r.pre_fp = frozen ? frozen_tap : 0;
+      r.pre_none = frozen && !frozen_found;
 
       r.ts_rel = cuwb_model_fp_result(FP_TS_REL);
 
@@ -368,24 +389,16 @@ package tb_fp_pkg;
 
     function void check_result(result_t r, string when);
       fp_res_t o = vif.res;
-      sb.check(o.no_fp == r.no_fp && o.inconsistent == r.inconsistent && longint'(o.ts_rel) == r.ts_rel &&
+      sb.check(o.no_fp == r.no_fp && o.inconsistent == r.inconsistent && o.pre_none == r.pre_none &&
+               longint'(o.ts_rel) == r.ts_rel &&
                int'(o.fp_tap) == r.fp_tap && int'(o.fp_frac) == r.fp_frac && int'(o.fp_pow) == r.fp_pow &&
                int'(o.peak_pow) == r.peak_pow && int'(o.noise) == r.noise && int'(o.quality) == r.quality &&
                int'(o.pre_fp) == r.pre_fp,
-               $sformatf({"%s: no_fp %0d incons %0d ts %0d tap %0d frac %0d fp_pow %0h peak %0h noise %0h ",
-                          "quality %0d pre_fp %0d; expected %0d %0d %0d %0d %0d %0h %0h %0h %0d %0d"},
-                         when, o.no_fp, o.inconsistent, o.ts_rel, o.fp_tap, o.fp_frac, o.fp_pow, o.peak_pow,
-                         o.noise, o.quality, o.pre_fp, r.no_fp, r.inconsistent, r.ts_rel, r.fp_tap, r.fp_frac,
-                         r.fp_pow, r.peak_pow, r.noise, r.quality, r.pre_fp));
-    endfunction
-
-    function void freeze(int t);
-      frozen = 1'b1;
-      frozen_at = t;
-      frozen_found = available_valid;
-      frozen_tap = available_valid ? available_tap : cfg.peak_tap();
-      wait_until = -1;
-      wait_ready = -1;
+               $sformatf({"%s: no_fp %0d incons %0d pre_none %0d ts %0d tap %0d frac %0d fp_pow %0h peak %0h ",
+                          "noise %0h quality %0d pre_fp %0d; expected %0d %0d %0d %0d %0d %0d %0h %0h %0h %0d %0d"},
+                         when, o.no_fp, o.inconsistent, o.pre_none, o.ts_rel, o.fp_tap, o.fp_frac, o.fp_pow,
+                         o.peak_pow, o.noise, o.quality, o.pre_fp, r.no_fp, r.inconsistent, r.pre_none, r.ts_rel,
+                         r.fp_tap, r.fp_frac, r.fp_pow, r.peak_pow, r.noise, r.quality, r.pre_fp));
     endfunction
 
     // Runs a schedule. The arm is in cycle 0, after a reset or an earlier packet.
@@ -407,11 +420,10 @@ package tb_fp_pkg;
         end
         if (plan.abort[t]) begin
           ctrl.abort = 1'b1;
-          available_valid = 1'b0;
-          pre_receiving = 1'b0;
-          pre_ready_at = -1;
-          wait_until = -1;
-          wait_ready = -1;
+          kept_tap.delete();
+          kept_end.delete();
+          epoch++;
+          matched = 1'b0;
           frozen = 1'b0;
           frozen_found = 1'b0;
           in_pass = 1'b0;
@@ -426,8 +438,12 @@ package tb_fp_pkg;
         vif.ctrl = ctrl;
         vif.acq_evt = '0;
         vif.acq_evt.blk_start = plan.blk_start[t];
+        vif.acq_evt.confirm = plan.confirm[t];
+        vif.acq_evt.lag = LAG_W'(plan.confirm[t] ? plan.lag[t] : random.range(0, 1023));
         vif.sfd_evt = '0;
         vif.sfd_evt.match = plan.match[t];
+        vif.sfd_evt.timeout = plan.timeout[t];
+        vif.sfd_evt.rmarker = SIDX_W'(plan.match[t] ? plan.rmarker[t] : random.range(0, (1 << 25) - 1));
         vif.fe_evt = '0;
         vif.fe_evt.slip = SLIP_W'(plan.match[t] ? plan.slip[t] : random.range(-128, 127));
         vif.feed_evt = '0;
@@ -443,27 +459,28 @@ package tb_fp_pkg;
         vif.sts_cir = b.valid && b.sts ? cir : '0;
         if (t == plan.reset_at) vif.rst_n = 1'b0;
 
-        // latest preamble result, then the freeze at the match or after the wait
-        if (incoming_at == t) begin
-          available_valid = 1'b1;
-          available_tap = incoming_tap;
-          incoming_at = -1;
-        end
-        if (b.valid && b.first && !b.sts && !plan.abort[t]) begin
-          pre_receiving = 1'b1;
-          pre_ready_at = -1;
+        // block count, confirmed lag and the results ready in this cycle
+        if (!plan.abort[t]) begin
+          if (plan.blk_start[t]) block_starts++;
+          if (plan.confirm[t]) confirm_lag = plan.lag[t];
+          if (incoming_at == t && incoming_epoch == epoch) begin
+            kept_tap.push_back(incoming_tap);
+            kept_end.push_back(incoming_end);
+            if (kept_tap.size() > 9) begin
+              void'(kept_tap.pop_front());
+              void'(kept_end.pop_front());
+            end
+          end
+          if (incoming_at == t) incoming_at = -1;
+          if (b.valid && b.first && !b.sts) begin
+            pass_end = 8 * longint'(cfg.sym_smp()) * (block_starts > 1 ? block_starts - 1 : 0) + confirm_lag;
+            pass_epoch = epoch;
+          end
         end
         if (plan.match[t] && !slip_taken && !plan.abort[t]) begin
           slip_latched = plan.slip[t];
           slip_taken = 1'b1;
         end
-        if (plan.match[t] && !match_seen && !plan.abort[t]) begin
-          match_seen = 1'b1;
-          if (pre_receiving || pre_ready_at > t) begin
-            wait_until = t + cfg.wait_limit();
-            wait_ready = pre_receiving ? -1 : pre_ready_at;
-          end else freeze(t);
-        end else if (wait_until >= 0 && !plan.abort[t] && (t == wait_until || t == wait_ready)) freeze(t);
 
         // model, tap by tap
         if (b.valid && !plan.abort[t] && (b.first || in_pass)) begin
@@ -482,18 +499,17 @@ package tb_fp_pkg;
             in_pass = 1'b0;
             passes++;
             if (b.sts) begin
-              cuwb_model_fp_eval_ts(int'(win_base), frozen ? frozen_tap : 0, int'(frozen && frozen_found),
-                                    slip_latched, frac_sum, int'(frac_rmarker));
+              cuwb_model_fp_eval_ts(int'(win_base), frozen ? frozen_tap : 0, slip_latched, frac_sum,
+                                    int'(frac_rmarker));
               busy_until = t + STS_DONE;
               done_at = t + STS_DONE;
             end else begin
-              cuwb_model_fp_eval(0, 0, 0);
+              cuwb_model_fp_eval(0, 0);
               busy_until = t + PRE_DONE;
-              pre_receiving = 1'b0;
-              pre_ready_at = t + PRE_READY;
-              if (wait_until >= 0 && wait_ready < 0) wait_ready = pre_ready_at < wait_until ? pre_ready_at : wait_until;
               if (cuwb_model_fp_result(FP_NO_FP) == 0) begin
                 incoming_tap = int'(cuwb_model_fp_result(FP_PRE_TAP));
+                incoming_end = pass_end;
+                incoming_epoch = pass_epoch;
                 incoming_at = t + PRE_READY;
               end
             end
@@ -502,6 +518,27 @@ package tb_fp_pkg;
         if (t == done_at) begin
           expected = sts_expected();
           result_valid = 1'b1;
+        end
+
+        // a timeout drops the kept results and the passes in progress, then
+        // the first match fixes F from the latest block ending before the SFD
+        if (plan.timeout[t] && !plan.abort[t]) begin
+          kept_tap.delete();
+          kept_end.delete();
+          epoch++;
+        end
+        if (plan.match[t] && !matched && !plan.abort[t]) begin
+          longint sfd_start = longint'(plan.rmarker[t]) - longint'(cfg.sfd_len) * cfg.sym_smp();
+          matched = 1'b1;
+          frozen = 1'b1;
+          frozen_at = t + 1;
+          frozen_found = 1'b0;
+          frozen_tap = cfg.peak_tap();
+          for (int i = kept_tap.size() - 1; i >= 0 && !frozen_found; i--)
+            if (kept_end[i] <= sfd_start) begin
+              frozen_found = 1'b1;
+              frozen_tap = kept_tap[i];
+            end
         end
 
         #3;
@@ -644,26 +681,40 @@ module tb_fp;
     fp_schedule plan = new();
     int before_passed = sb.passed;
     int before_failed = sb.failed;
-    int last;
     int match_at;
+    int lag;
+    int starts;
+    longint last_end;
+    longint sfd;
     cir_shape shape;
     start(name, seed, cfg);
     plan.idle(lead + (lead > 4 ? random.range(0, 4) : 0));
 
-    // preamble passes
+    // preamble passes after the confirmation, each after one or two block starts
+    lag = random.range(0, cfg.sym_smp() - 1);
+    plan.mark_confirm(plan.now(), lag);
+    starts = 0;
     if (lead < 8) begin
       add_pre_pass(plan, cfg, 0);
       plan.idle(PRE_DONE + 1);
     end
+    last_end = block_end(cfg, starts, lag);
     repeat (random.range(0, 3)) begin
+      repeat (random.range(1, 2)) begin
+        plan.mark_blk_start(plan.now());
+        starts++;
+      end
       add_pre_pass(plan, cfg, random.range(0, 30));
-      last = plan.now() - 1;
-      plan.mark_blk_start(last + random.range(PRE_READY - 3, PRE_READY + 60));
+      last_end = block_end(cfg, starts, lag);
       plan.idle(random.range(PRE_DONE + 1, 80));
     end
+
+    // the SFD starts around the end of the last block
+    sfd = longint'(cfg.sfd_len) * cfg.sym_smp();
     match_at = plan.now() + random.range(0, 20);
-    plan.mark_match(match_at, random.range(-128, 127));
-    if (random.chance(30)) plan.mark_match(match_at + random.range(1, 10), random.range(-128, 127));
+    plan.mark_match(match_at, random.range(-128, 127), int'(last_end + sfd + random.range(-2, 2) * cfg.sym_smp()));
+    if (random.chance(30))
+      plan.mark_match(match_at + random.range(1, 10), random.range(-128, 127), random.range(0, (1 << 25) - 1));
     plan.idle(random.range(0, 30));
 
     // sts pass
@@ -693,78 +744,99 @@ module tb_fp;
     finish(name, before_passed, before_failed);
   endtask
 
+  // end sample of the block of a pass that comes after the given block starts
+  function automatic longint block_end(fp_config cfg, int starts, int lag);
+    return 8 * longint'(cfg.sym_smp()) * (starts > 1 ? starts - 1 : 0) + lag;
+  endfunction
+
   // freeze rules on preamble passes, with a short STS pass to read pre_fp
   task automatic freeze_case(string name, int unsigned seed, int variant);
     fp_schedule plan = new();
     fp_config cfg = new();
+    cir_shape quiet;
     int before_passed = sb.passed;
     int before_failed = sb.failed;
+    int order[$];
     int last;
-    int first;
+    int lag;
+    longint first_end;
+    longint second_end;
+    longint sfd;
     cfg.code_len = 31;
     cfg.spread = 4;
-    if (variant == 3) cfg.sts_offset = 200;
     start(name, seed, cfg);
+    sfd = longint'(cfg.sfd_len) * cfg.sym_smp();
+    quiet = new(cfg.sym_smp());
+    quiet.noise(random, 1000.0);
+    order_ascending(cfg.sym_smp(), order);
+
+    // confirmation, two block starts and the first pass
     plan.idle(4);
+    lag = random.range(0, cfg.sym_smp() - 1);
+    plan.mark_confirm(plan.now(), lag);
+    plan.mark_blk_start(plan.now() + 2);
+    plan.mark_blk_start(plan.now() + 5);
     add_pre_pass(plan, cfg, 0);
     last = plan.now() - 1;
+    first_end = block_end(cfg, 2, lag);
+    second_end = block_end(cfg, 3, lag);
     case (variant)
-      // match one cycle before the result is ready, which is waited for
-      0: plan.mark_match(last + PRE_READY - 1, 3);
+      // result ready one cycle after the match, so not used
+      0: plan.mark_match(last + PRE_READY - 1, 3, int'(first_end + sfd));
 
-      // match in the cycle in which the result is ready
-      1: plan.mark_match(last + PRE_READY, -3);
+      // result ready in the match cycle, block ending exactly at the SFD start
+      1: plan.mark_match(last + PRE_READY, -3, int'(first_end + sfd));
 
-      // match on the first tap of a second pass, which outlasts the wait limit
+      // a second block reaches into the SFD, so F comes from the first
       2, 3: begin
-        plan.idle(PRE_DONE + 5);
-        first = plan.now();
-        add_pre_pass(plan, cfg, 0);
-        plan.mark_match(first, 1);
-      end
-
-      // a second pass replaces the first result well before the match
-      4: begin
-        plan.idle(PRE_DONE + 2);
+        plan.mark_blk_start(plan.now() + 20);
         add_pre_pass(plan, cfg, 5);
         last = plan.now() - 1;
-        plan.mark_match(last + PRE_READY + 40, 0);
+        plan.mark_match(last + PRE_READY + 10, 1, int'(second_end + sfd - (variant == 2 ? 1 : 0)));
       end
 
-      // match late in a second pass, whose result comes within the limit
-      5: begin
-        plan.idle(PRE_DONE + 5);
-        add_pre_pass(plan, cfg, 0);
-        plan.mark_match(plan.now() - 20, 7);
+      // a timeout drops the first result, and a pass after it sets F
+      4: begin
+        plan.mark_timeout(last + PRE_READY + 5);
+        plan.mark_blk_start(plan.now() + 20);
+        add_pre_pass(plan, cfg, 5);
+        last = plan.now() - 1;
+        plan.mark_match(last + PRE_READY + 3, 0, int'(second_end + sfd + cfg.sym_smp()));
       end
 
-      // match during the evaluation of a pass without a first path
+      // a timeout while the pass is evaluated drops its result
+      5: plan.mark_timeout(last + PRE_READY - 1);
+
+      // a pass without a first path keeps the earlier result
       6: begin
-        cir_shape quiet = new(cfg.sym_smp());
-        int order[$];
-        quiet.noise(random, 1000.0);
-        order_ascending(cfg.sym_smp(), order);
         plan.idle(PRE_DONE + 2);
+        plan.mark_blk_start(plan.now());
         void'(plan.pass(random, quiet, order, 1'b0, 0));
         last = plan.now() - 1;
-        plan.mark_match(last + 10, 2);
+        plan.mark_match(last + PRE_READY + 20, 2, int'(second_end + sfd));
+      end
+
+      // an abort after the freeze, then the next match fixes F again
+      7: begin
+        plan.mark_match(last + PRE_READY + 10, 5, int'(first_end + sfd));
+        plan.mark_abort(last + PRE_READY + 30);
+        plan.mark_match(last + PRE_READY + 40, 6, int'(first_end + sfd));
       end
 
       // no pass with a first path, so F is the peak tap
       default: begin
-        cir_shape quiet = new(cfg.sym_smp());
-        int order[$];
-        quiet.noise(random, 1000.0);
-        order_ascending(cfg.sym_smp(), order);
         plan = new();
         plan.idle(4);
+        plan.mark_confirm(plan.now(), lag);
+        plan.mark_blk_start(plan.now() + 2);
         void'(plan.pass(random, quiet, order, 1'b0, 0));
         last = plan.now() - 1;
-        plan.mark_match(last + 80, -7);
+        plan.mark_match(last + 80, -7, int'(first_end + sfd));
       end
     endcase
+    if (variant == 5) plan.mark_match(last + PRE_READY + 10, 4, int'(first_end + sfd));
     plan.mark_blk_start(plan.now() + 3);
-    plan.idle(PRE_READY + cfg.wait_limit() + 20);
+    plan.idle(PRE_READY + 20);
     void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
     env.run(plan);
     finish(name, before_passed, before_failed);
@@ -873,7 +945,7 @@ module tb_fp;
     order.shuffle();
     void'(plan.pass(random, shape, order, 1'b0, 10));
     plan.mark_blk_start(plan.now() - 1 + PRE_READY);
-    plan.mark_match(plan.now() - 1 + PRE_READY + 3, 0);
+    plan.mark_match(plan.now() - 1 + PRE_READY + 3, 0, cfg.sfd_len * n);
     plan.idle(10);
     void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
     env.run(plan);
@@ -904,7 +976,7 @@ module tb_fp;
     packet("full_scale", seed + 10, cfg, 5);
 
     // freeze at the match and the wait for a pass
-    for (int k = 0; k < 8; k++) freeze_case($sformatf("freeze_%0d", k), seed + 20 + k, k);
+    for (int k = 0; k < 9; k++) freeze_case($sformatf("freeze_%0d", k), seed + 20 + k, k);
 
     // abort during the STS pass, during its evaluation, then a packet
     abort_case("abort_in_pass", seed + 30, 100);
