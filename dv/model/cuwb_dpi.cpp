@@ -89,8 +89,8 @@ int cuwb_model_trace_count(int kind) {
       return int(m.sfd.pass_blocks.size());
     case CUWB_TRACE_PRE_FP:
       return int(m.fp.pre_results.size());
-    case CUWB_TRACE_PUBLISH:
-      return int(m.fp.published.size());
+    case CUWB_TRACE_FREEZE:
+      return m.fp.frozen_valid ? 1 : 0;
     case CUWB_TRACE_PULSE:
       return int(m.feed.pulses.size());
     case CUWB_TRACE_SEGMENT:
@@ -123,8 +123,9 @@ long long cuwb_model_trace(int kind, int index, int field) {
       const BlockResult& b = m.acq.blocks[index];
       const long long values[] = {b.block,     b.pass_start, b.peak_lag,  (long long)b.peak_pow,
                                   (long long)b.sum_off, b.det, b.evaluated, b.outcome,
-                                  b.sym_count, b.qualified,  b.qual_metric};
-      return field >= 0 && field < 11 ? values[field] : 0;
+                                  b.sym_count, b.qualified,  b.qual_metric,
+                                  b.cand_lag,  b.cand_pass};
+      return field >= 0 && field < 13 ? values[field] : 0;
     }
     case CUWB_TRACE_SYMBOL: {
       const SymbolTrace& s = m.sfd.symbols[index];
@@ -135,8 +136,10 @@ long long cuwb_model_trace(int kind, int index, int field) {
       return m.sfd.pass_blocks[index];
     case CUWB_TRACE_PRE_FP:
       return field == 0 ? m.fp.pre_results[index].first : m.fp.pre_results[index].second;
-    case CUWB_TRACE_PUBLISH:
-      return field == 0 ? m.fp.published[index].first : m.fp.published[index].second;
+    case CUWB_TRACE_FREEZE: {
+      const long long values[] = {m.fp.freeze_cycle, m.fp.frozen, m.fp.frozen_found};
+      return field >= 0 && field < 3 ? values[field] : 0;
+    }
     case CUWB_TRACE_PULSE: {
       const PulseTrace& p = m.feed.pulses[index];
       const long long values[] = {p.cycle, p.seg, p.n, p.due, p.delivered};
@@ -307,6 +310,10 @@ long long cuwb_model_acq_result(int field) {
       return b.sym_count;
     case CUWB_ACQ_METRIC:
       return b.qual_metric;
+    case CUWB_ACQ_CAND_LAG:
+      return b.cand_lag;
+    case CUWB_ACQ_CAND_PASS:
+      return b.cand_pass;
     default:
       return 0;
   }

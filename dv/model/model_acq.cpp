@@ -317,6 +317,8 @@ BlockResult Acq::correlate(int64_t block) {
   unsigned __int128 lhs = (unsigned __int128)16 * p1 * uint64_t(n_ - 7);
   unsigned __int128 rhs = (unsigned __int128)cfg_.det_factor * s1;
   result.det = lhs > rhs;
+  result.det_shift = shift;
+  result.det_off = s1;
 
   // strongest lags, power high to low then lag low to high
   std::vector<int> order(n_);
@@ -334,9 +336,35 @@ BlockResult Acq::correlate(int64_t block) {
   return result;
 }
 
+// Power at the candidate lag, on the scaling of the block's own detection.
+// The confirmed lag looks at least one lag either side, because the path
+// drifts by up to a third of a sample per block before confirmation.
+void Acq::candidate_test(BlockResult& result, int lag) const {
+  result.cand_lag = -1;
+  result.cand_pow = 0;
+  uint64_t lag_pow = 0;
+  for (int l = 0; l < n_; ++l) {
+    int d = dist(l, lag);
+    if (d > std::max(cfg_.lag_tol, 1)) continue;
+    const Cplx& c = result.cir[l];
+    uint64_t power = uint64_t(c.re * c.re + c.im * c.im);
+    if (d <= cfg_.lag_tol) result.cand_pow = std::max(result.cand_pow, power);
+    if (result.cand_lag < 0 || power > lag_pow) {
+      lag_pow = power;
+      result.cand_lag = l;
+    }
+  }
+  uint64_t c1 = std::min<uint64_t>(result.cand_pow >> result.det_shift, (1u << 24) - 1);
+  unsigned __int128 lhs = (unsigned __int128)16 * c1 * uint64_t(n_ - 7);
+  unsigned __int128 rhs = (unsigned __int128)cfg_.conf_factor * result.det_off;
+  result.cand_pass = lhs > rhs;
+}
+
 void Acq::evaluate(BlockResult& result) {
   result.evaluated = true;
   bool det = result.det && !result.closed;
+  if (have_candidate) candidate_test(result, candidate);
+  bool pass = result.cand_pass && !result.closed;
   if (!have_candidate) {
     if (det) {
       candidate = result.peak_lag;
@@ -345,10 +373,10 @@ void Acq::evaluate(BlockResult& result) {
     } else {
       result.outcome = OUT_NONE;
     }
-  } else if (det && dist(result.peak_lag, candidate) <= cfg_.lag_tol) {
+  } else if (pass) {
     result.outcome = OUT_CONFIRM;
     have_candidate = false;
-    confirm_state(result.peak_lag, result.block);
+    confirm_state(result.cand_lag, result.block);
   } else {
     ++false_dets;
     if (det) {

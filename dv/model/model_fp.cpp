@@ -51,14 +51,19 @@ void FirstPath::arm(const Config& config) {
   sts_ = false;
   frozen = 0;
   frozen_valid = false;
+  frozen_found = false;
+  freeze_cycle = -1;
   pre_results.clear();
-  published.clear();
   last_sts_eval = FpEval();
-  pending_valid_ = false;
+  kept_.clear();
   incoming_cycle_ = -1;
-  published_valid_ = false;
-  published_tap_ = 0;
-  match_cycle_ = -1;
+  pass_end_ = 0;
+  pass_epoch_ = 0;
+  epoch_ = 0;
+  block_starts_ = 0;
+  confirm_lag_ = 0;
+  matched_ = false;
+  slip_taken_ = false;
   slip_ = 0;
   done_cycle_ = -1;
   result_ = FpResult();
@@ -224,39 +229,44 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
   return res;
 }
 
-void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool blk_start, bool match,
-                      uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool abort) {
+void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt,
+                      const SfdEvt& sfd_evt, uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker,
+                      bool abort) {
   if (abort) {
-    pending_valid_ = false;
+    kept_.clear();
     incoming_cycle_ = -1;
+    ++epoch_;
+    matched_ = false;
     frozen_valid = false;
+    frozen_found = false;
+    freeze_cycle = -1;
     done_cycle_ = -1;
     return;
   }
 
-  // publication and freeze
+  // block count and confirmed lag place each pass
+  if (acq_evt.blk_start) ++block_starts_;
+  if (acq_evt.confirm) confirm_lag_ = acq_evt.lag;
+
+  // results from cycle 37 of their pass, the nine latest kept
   if (incoming_cycle_ == t) {
-    pending_valid_ = true;
-    pending_tap_ = incoming_tap_;
     incoming_cycle_ = -1;
-  }
-  if (blk_start && pending_valid_ && match_cycle_ < 0) {
-    published_valid_ = true;
-    published_tap_ = pending_tap_;
-    pending_valid_ = false;
-    published.emplace_back(t, published_tap_);
-  }
-  if (match && match_cycle_ < 0) {
-    match_cycle_ = t;
-    slip_ = slip;
-    frozen = published_valid_ ? published_tap_ : cfg_.peak_tap();
-    frozen_valid = true;
+    if (incoming_epoch_ == epoch_) {
+      kept_.push_back(incoming_);
+      if (int(kept_.size()) > KEPT) kept_.pop_front();
+    }
   }
 
   // passes
   const CirBeat& beat = pre.valid ? pre : sts;
   if (beat.valid) {
-    if (beat.first) begin(sts.valid);
+    if (beat.first) {
+      begin(sts.valid);
+      if (!sts.valid) {
+        pass_end_ = 8 * int64_t(cfg_.sym_smp()) * std::max<int64_t>(block_starts_ - 1, 0) + confirm_lag_;
+        pass_epoch_ = epoch_;
+      }
+    }
     tap(beat.addr, beat.pow);
     if (beat.last) {
       FpEval eval = evaluate();
@@ -265,20 +275,49 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool bl
         pre_results.emplace_back(t, result);
         if (!eval.no_fp) {
           incoming_cycle_ = t + 37;
-          incoming_tap_ = result;
+          incoming_ = {result, pass_end_};
+          incoming_epoch_ = pass_epoch_;
         }
       } else {
         last_sts_eval = eval;
         result_ = sts_result(eval, win_base, frozen_valid ? frozen : 0, slip_, frac_sum, frac_rmarker);
+        result_.pre_none = frozen_valid && !frozen_found;
         done_cycle_ = t + 58;
       }
     }
+  }
+
+  // A timeout drops the kept results and every pass still in progress.
+  if (sfd_evt.timeout) {
+    kept_.clear();
+    ++epoch_;
+  }
+
+  // freeze from the latest pass whose block ends before the SFD
+  if (sfd_evt.match && !slip_taken_) {
+    slip_taken_ = true;
+    slip_ = slip;
+  }
+  if (sfd_evt.match && !matched_) {
+    matched_ = true;
+    int64_t sfd_start = int64_t(sfd_evt.rmarker) - int64_t(cfg_.sfd_len) * cfg_.sym_smp();
+    frozen_found = false;
+    for (auto it = kept_.rbegin(); it != kept_.rend(); ++it) {
+      if (it->end <= sfd_start) {
+        frozen_found = true;
+        frozen = it->tap;
+        break;
+      }
+    }
+    if (!frozen_found) frozen = cfg_.peak_tap();
+    frozen_valid = true;
+    freeze_cycle = t + 1;
   }
 }
 
 PreFp FirstPath::pre_fp(int64_t t) const {
   PreFp out;
-  out.valid = frozen_valid && match_cycle_ >= 0 && t > match_cycle_;
+  out.valid = frozen_valid && t > freeze_cycle;
   out.tap = out.valid ? frozen : 0;
   return out;
 }

@@ -50,8 +50,8 @@ void print_results(const Model& m) {
   std::printf("ts_rel %lld (%.4f samples)\n", (long long)r.ts_rel, r.ts_rel / 64.0);
   std::printf("fp_tap %d fp_frac %d pre_fp %d fp_pow 0x%04x peak_pow 0x%04x noise 0x%04x quality %d\n", r.fp_tap,
               r.fp_frac, r.pre_fp, r.fp_pow, r.peak_pow, r.noise, r.quality);
-  std::printf("no_fp %d inconsistent %d noncoh %d gain %d gain_changed %d slip %d\n", r.no_fp, r.inconsistent,
-              r.noncoh, r.gain, r.gain_changed, r.slip);
+  std::printf("no_fp %d inconsistent %d pre_none %d noncoh %d gain %d gain_changed %d slip %d\n", r.no_fp,
+              r.inconsistent, r.pre_none, r.noncoh, r.gain, r.gain_changed, r.slip);
 }
 
 void print_trace(const Model& m, bool full) {
@@ -75,11 +75,12 @@ void print_trace(const Model& m, bool full) {
                 (long long)m.fe.x[k + 1].re, (long long)m.fe.x[k + 1].im);
 
   std::printf(
-      "\n# blocks: block pass_start peak_lag peak_pow sum_off det evaluated outcome symbols qualified metric strongest\n");
+      "\n# blocks: block pass_start peak_lag peak_pow sum_off det evaluated outcome symbols qualified metric cand_lag "
+      "cand_pass strongest\n");
   for (const BlockResult& b : m.acq.blocks) {
-    std::printf("block %lld %lld %d %llu %llu %d %d %d %d %d %lld", (long long)b.block, (long long)b.pass_start,
+    std::printf("block %lld %lld %d %llu %llu %d %d %d %d %d %lld %d %d", (long long)b.block, (long long)b.pass_start,
                 b.peak_lag, (unsigned long long)b.peak_pow, (unsigned long long)b.sum_off, b.det, b.evaluated,
-                b.outcome, b.sym_count, b.qualified, (long long)b.qual_metric);
+                b.outcome, b.sym_count, b.qualified, (long long)b.qual_metric, b.cand_lag, b.cand_pass);
     for (int lag : b.strong_lag) std::printf(" %d", lag);
     std::printf("\n");
   }
@@ -93,8 +94,9 @@ void print_trace(const Model& m, bool full) {
   for (int64_t block : m.sfd.pass_blocks) std::printf("pass block %lld\n", (long long)block);
   for (const auto& entry : m.fp.pre_results)
     std::printf("pre_fp last_tap_cycle %lld tap %d\n", (long long)entry.first, entry.second);
-  for (const auto& entry : m.fp.published)
-    std::printf("published cycle %lld tap %d\n", (long long)entry.first, entry.second);
+  if (m.fp.frozen_valid)
+    std::printf("frozen cycle %lld tap %d from a pass %d\n", (long long)m.fp.freeze_cycle, m.fp.frozen,
+                m.fp.frozen_found);
 
   std::printf("\n# segments: segment ready_cycle phase product_re product_im u v reliable strongest\n");
   for (const SegmentTrace& s : m.comb.segments) {
@@ -244,7 +246,7 @@ int check_units(const Model& m) {
     cuwb_model_fp_tap(k, power);
   }
   cuwb_model_fp_eval_ts(int(m.feed.win_base()), m.result.pre_fp, m.fe.slip(m.sfd.match_cycle), unsigned(m.feed.frac_sum),
-                     int(m.feed.frac_rmarker));
+                        int(m.feed.frac_rmarker));
   const PacketResult& r = m.result;
   bool fp_ok = cuwb_model_fp_result(CUWB_FP_NO_FP) == r.no_fp && cuwb_model_fp_result(CUWB_FP_TS_REL) == r.ts_rel &&
                cuwb_model_fp_result(CUWB_FP_TAP) == r.fp_tap && cuwb_model_fp_result(CUWB_FP_FRAC) == r.fp_frac &&

@@ -175,6 +175,11 @@ struct BlockResult {
   unsigned __int128 sum_all = 0;
   uint64_t sum_off = 0;
   bool det = false;
+  int det_shift = 0;
+  uint64_t det_off = 0;
+  int cand_lag = -1;
+  uint64_t cand_pow = 0;
+  bool cand_pass = false;
   bool evaluated = false;
   int outcome = 0;
   int sym_count = 0;
@@ -224,6 +229,7 @@ class Acq {
   void fold(const Smp& smp);
   BlockResult correlate(int64_t block);
   void evaluate(BlockResult& result);
+  void candidate_test(BlockResult& result, int lag) const;
   void qualify(BlockResult& result);
   void add_symbol(uint32_t start, const Cplx& val);
   void confirm_state(int lag, int64_t block);
@@ -399,6 +405,7 @@ struct FpResult {
   int noise = 0;
   int quality = 0;
   int pre_fp = 0;
+  bool pre_none = false;
   int pos = 0;
   int64_t frac_term = 0;
   int span_first = 0;
@@ -427,8 +434,8 @@ unsigned __int128 lin_power(uint32_t code);
 class FirstPath {
  public:
   void arm(const Config& config);
-  void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, bool blk_start, bool match, uint32_t win_base,
-             int slip, uint64_t frac_sum, unsigned frac_rmarker, bool abort);
+  void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt, const SfdEvt& sfd_evt,
+             uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool abort);
   PreFp pre_fp(int64_t t) const;
   bool done(int64_t t) const { return done_cycle_ == t; }
   const FpResult& result() const { return result_; }
@@ -441,10 +448,18 @@ class FirstPath {
   FpResult sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, int slip, uint64_t frac_sum,
                       unsigned frac_rmarker);
 
+  // preamble results kept for the freeze
+  static constexpr int KEPT = 9;
+  struct PreResult {
+    int tap = 0;
+    int64_t end = 0;
+  };
+
   int frozen = 0;
   bool frozen_valid = false;
+  bool frozen_found = false;
+  int64_t freeze_cycle = -1;
   std::vector<std::pair<int64_t, int>> pre_results;
-  std::vector<std::pair<int64_t, int>> published;
   FpEval last_sts_eval;
 
  private:
@@ -457,13 +472,17 @@ class FirstPath {
   bool peak_seen_ = false;
   uint32_t window_code_ = 0;
   int noise_taps_ = 0;
-  bool pending_valid_ = false;
-  int pending_tap_ = 0;
+  std::deque<PreResult> kept_;
   int64_t incoming_cycle_ = -1;
-  int incoming_tap_ = 0;
-  bool published_valid_ = false;
-  int published_tap_ = 0;
-  int64_t match_cycle_ = -1;
+  PreResult incoming_;
+  int incoming_epoch_ = 0;
+  int64_t pass_end_ = 0;
+  int pass_epoch_ = 0;
+  int epoch_ = 0;
+  int64_t block_starts_ = 0;
+  int confirm_lag_ = 0;
+  bool matched_ = false;
+  bool slip_taken_ = false;
   int slip_ = 0;
   int64_t done_cycle_ = -1;
   FpResult result_;

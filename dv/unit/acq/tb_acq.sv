@@ -49,10 +49,10 @@ package tb_acq_pkg;
   localparam int REG_ACQ_CFG = 'h044;
   localparam int REG_PRE_CODE0 = 'h080;
 
-  localparam int ACQ_PEAK_LAG = 0;
   localparam int ACQ_OUTCOME = 4;
   localparam int ACQ_CONFIRMED = 5;
   localparam int ACQ_QUALIFIED = 8;
+  localparam int ACQ_CAND_LAG = 11;
 
   // outputs of the cycle-level model
   localparam int OUT_NCO_VALID = 0;
@@ -78,6 +78,7 @@ package tb_acq_pkg;
     int spread = 4;
     int code[CODE_MAX];
     int det_factor = 'h80;
+    int conf_factor = 'h80;
     int lag_tol = 2;
 
     // channel
@@ -121,7 +122,7 @@ package tb_acq_pkg;
     function void write_model();
       cuwb_model_cfg_reset();
       cuwb_model_cfg_write(REG_PRE_CFG, code_len | (spread << 8));
-      cuwb_model_cfg_write(REG_ACQ_CFG, det_factor | (lag_tol << 8));
+      cuwb_model_cfg_write(REG_ACQ_CFG, det_factor | (lag_tol << 8) | (conf_factor << 16));
       for (int w = 0; w < 8; w++) begin
         int unsigned word = 0;
         for (int j = 0; j < 16; j++) word |= int'(code[16 * w + j] & 3) << (2 * j);
@@ -135,6 +136,7 @@ package tb_acq_pkg;
       cfg.spread = SPREAD_W'(spread);
       for (int e = 0; e < CODE_MAX; e++) cfg.code[e] = tern_t'(code[e]);
       cfg.det_factor = 8'(det_factor);
+      cfg.conf_factor = 8'(conf_factor);
       cfg.lag_tol = 4'(lag_tol);
       cfg.sfd_len = 7'd8;
       cfg.sfd_thr = 8'h80;
@@ -326,7 +328,7 @@ package tb_acq_pkg;
         int at = outcome_cycle(start);
         expected_event[at] = outcome;
         if (outcome == OUT_CONFIRM) begin
-          event_lag[at] = int'(cuwb_model_acq_result(ACQ_PEAK_LAG));
+          event_lag[at] = int'(cuwb_model_acq_result(ACQ_CAND_LAG));
           event_grid[at] = (2 * block * pkt.b() + event_lag[at]) % (1 << SIDX_W);
         end
       end
@@ -683,6 +685,7 @@ module tb_acq;
     pkt.spread = shapes[shape][1];
     pkt.random_code(random, random.range(0, 25));
     pkt.det_factor = random.chance_permille(600) ? 'h80 : random.range('h20, 'hFF);
+    pkt.conf_factor = random.chance_permille(600) ? 'h80 : random.range('h20, 'hFF);
     pkt.lag_tol = random.chance_permille(600) ? 2 : random.range(0, 6);
     pkt.pre_start = random.chance_permille(500) ? 0 : random.range(0, 3 * pkt.b());
     pkt.delay = random.range(0, pkt.n() - 1);
@@ -739,6 +742,7 @@ module tb_acq;
     pkt.amplitude = 0.0;
     pkt.echo = 0.0;
     pkt.det_factor = 'h40;
+    pkt.conf_factor = 'h40;
     pkt.lag_tol = 6;
     pkt.search_timeouts = 1'b1;
     run("noise_only", seed + 3, pkt);
@@ -815,6 +819,7 @@ module tb_acq;
     pkt.sigma = 30.0;
     pkt.echo = 0.0;
     pkt.det_factor = 'h80;
+    pkt.conf_factor = 'h80;
     pkt.lag_tol = 2;
     pkt.blocks = 6;
     pkt.sfd_after = 1;
@@ -828,6 +833,7 @@ module tb_acq;
     pkt.sigma = 30.0;
     pkt.echo = 0.0;
     pkt.det_factor = 'h80;
+    pkt.conf_factor = 'h80;
     pkt.lag_tol = 2;
     pkt.blocks = 6;
     pkt.sfd_after = 1;
