@@ -131,8 +131,8 @@ Budgets
      - within 8 symbols
      - ``ceil(N/64) * L`` cycles plus pipeline, started after the block's last despread symbol
    * - Preamble pass
-     - published by the block start after next
-     - pass, accumulation and first-path evaluation end before block ``b+2`` starts
+     - result 37 cycles after the last tap, preamble first path fixed within ``T_W`` of the SFD match (20 cycles at the least)
+     - pass, accumulation and first-path evaluation end before block ``b+2`` starts. At the match the latest result is taken, or a pass in progress is waited for until its result or ``T_W``, which keeps the window base 8 cycles ahead of the first STS pulse
    * - STS MACs
      - 32 per cycle
      - 32 lanes, eight-cycle reuse, no stall
@@ -149,7 +149,7 @@ Budgets
 Design decisions
 ----------------
 
-The plan was reviewed before the design started, and four further cases were
+The plan was reviewed before the design started, and further cases were
 raised against it later. The fixes are part of the design:
 
 * Each STS accumulator entry carries a written bit, cleared at arm, abort and
@@ -163,7 +163,13 @@ raised against it later. The fixes are part of the design:
 * After reset the feed refuses START and holds ``o_sts_tready`` low until
   firmware has reset the key unit and written FLUSH, so that no beat of an
   interrupted packet reaches the next one.
-* The preamble first path is published at block boundaries and frozen at the
-  SFD match, so the STS window never waits for a pass in progress.
+* The preamble first path is the latest preamble result at the SFD match. A
+  pass still in progress is waited for only up to a limit derived from the
+  configuration, which keeps the window base ahead of the first STS pulse, so
+  the STS window never waits for a pass. A result published only at block
+  boundaries was lost when the match came between a pass and the next block
+  start.
+* A packet whose preamble gave no first path reports the consistency flag,
+  because its STS first path cannot be checked against the preamble.
 
 ``doc/design_review.rst`` lists every finding with its test.

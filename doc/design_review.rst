@@ -3,8 +3,9 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through it. A second set of cases was
-raised against the plan afterwards, and a third (rows 16 to 23) against the
-design of acquisition under offset. Every case below held. The fix column
+raised against the plan afterwards, a third (rows 16 to 23) against the
+design of acquisition under offset, and the rows from 24 on against the
+preamble first path. Every case below held. The fix column
 gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
@@ -132,3 +133,8 @@ the last column names the test or run that covers it or says that none does.
      - low
      - A timeout in the cycle before a command cycle turns that command into the restart, and the restart clears both counts. The budget is restated. The reciprocal is a 25-step restoring division and the product a serial multiply.
      - Timeout cases of ``make test-top`` compared with the model
+   * - 24
+     - A 32-symbol preamble gives one qualified block, whose pass ends about 100 cycles before the SFD match with no block start in between. Nothing is published, ``F`` falls back to the peak tap, and a multipath packet reports INCONSISTENT. In use case 2, 10 of 1,000 packets with early energy kept the flag clear. Three never confirmed, four had no qualified block, two had a pass whose result came 1,615 and 1,990 cycles after the match, and one had a preamble first path. In the six without a preamble first path the check compared the STS first path with the peak tap.
+     - high
+     - ``F`` is the latest result at the match, and a pass in progress is waited for up to ``T_W`` cycles. A packet without a preamble first path reports INCONSISTENT.
+     - ``mp_l31_d4_abort_done`` (``make test-top``) and the early population of ``make accuracy``

@@ -48,11 +48,11 @@ Ports
    * - ``i_acq_evt``
      - in
      - ``acq_evt_t``
-     - ``blk_start`` publishes a pending preamble result
+     - not used
    * - ``i_sfd_evt``
      - in
      - ``sfd_evt_t``
-     - ``match`` freezes the preamble first path
+     - ``match`` fixes the preamble first path
    * - ``i_feed_evt``
      - in
      - ``feed_evt_t``
@@ -275,17 +275,40 @@ Preamble result
 ---------------
 
 A preamble pass with a first path produces ``B + j``, the local-maximum tap
-without interpolation. It becomes pending in the cycle after completion and
-replaces any result still pending. A pass with ``no_fp`` leaves the pending
-result as it was.
+without interpolation. The result becomes available 37 cycles after the
+last tap of the pass (its cycle 37, see Timing) and replaces any earlier one.
+A pass with ``no_fp`` leaves the available result as it was.
 
-A pending result is published in the first cycle with
-``i_acq_evt.blk_start`` and clears the pending flag. ``i_sfd_evt.match``
-freezes the published value ``F``, including a publication in the same cycle.
-If nothing has been published by then, ``F = P``. ``o_pre_fp.valid`` is high
-from the cycle after the match until the next ``arm`` or ``abort``, and
-``o_pre_fp.tap`` carries ``F`` while it is high. A pass in progress at the
-match is evaluated but not published.
+The preamble first path ``F`` is fixed once per packet, in the freeze cycle
+``Z``, as the result available in ``Z``, including one that becomes available
+in ``Z``. If no pass has produced a result by then, ``F = P`` and the packet
+has no preamble first path. With ``M`` the cycle of the first
+``i_sfd_evt.match`` after ``arm``, ``Z`` is chosen as follows:
+
+* ``Z = M`` if no preamble pass is in progress in ``M``. A pass is in
+  progress if its first tap was valid at the input in ``M`` or earlier and
+  its cycle 37 comes after ``M``.
+* Otherwise ``Z`` is the earlier of cycle 37 of that pass and cycle
+  ``M + T_W``.
+
+``o_pre_fp.valid`` is high from ``Z + 1`` until the next ``arm`` or
+``abort``, and ``o_pre_fp.tap`` carries ``F`` while it is high. A pass whose
+first tap arrives after ``M``, or whose cycle 37 comes after ``M + T_W``, is
+evaluated but not used. The wait limit is
+
+.. code-block:: text
+
+   T_W = min(4095, 249 + SPREAD + STS_OFFSET + ((B - P - WIN_PRE) >> 1))
+
+with ``B`` the preamble span base and an arithmetic shift, so ``T_W`` is at
+least 20. With ``R`` the RMARKER sample index, the match comes 58 cycles
+after the stream cycle of chip ``floor(R/2) - SPREAD``, the STS units see
+that stream 320 cycles later, ``cuwb_sts_feed`` shows the window base 4
+cycles after ``o_pre_fp.valid`` rises, and ``F`` is never below ``B``. A
+freeze by ``M + T_W`` therefore makes the window base known at least 8 cycles
+before the first STS pulse is due, less one cycle for each aligner insert in
+between, so the STS window never waits for a pass. The cap of 4,095 cycles
+is longer than any pass.
 
 The preamble search assumes a code with ideal periodic autocorrelation, as
 the ternary preamble codes of IEEE 802.15.4 have. With any other code the
@@ -323,8 +346,12 @@ Consistency
    ``inconsistent`` is set when any of these holds:
 
    * ``no_fp`` is set;
+   * no pass result was fixed as ``F`` (see Preamble result);
    * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``.
+
+   Without a preamble first path the STS first path cannot be checked, so
+   it is reported as inconsistent rather than compared with the peak tap.
 
 Quality
    The first-path SNR in quarter-dB. With ``D = LG(fp_pow) - LG(noise)``,
@@ -446,24 +473,25 @@ The figures are fixed and do not depend on the data or the configuration.
      - 58
    * - preamble evaluation complete and ``o_res.idle`` high again
      - 36
-   * - preamble result pending, publishable by ``blk_start``
+   * - preamble result available for ``F``
      - 37
 
-A preamble pass therefore publishes at a block start that comes at least 37
-cycles after its last tap. ``o_res.idle`` is low from the cycle after the
+``o_res.idle`` is low from the cycle after the
 first tap of a pass is valid at the input until the figures above.
 
 Arm and abort
 -------------
 
-``arm`` clears the results, the pending and published preamble first path,
-the freeze and the latched slip. ``abort`` stops any pass or evaluation at
-once and clears the pending result and the freeze, so ``o_pre_fp.valid``
-falls and ``o_res.idle`` is high in the cycle after the abort. Neither
-produces ``done``. A pass that starts after the abort is processed normally.
-Taps that arrive after an abort without a new first tap are ignored.
+``arm`` clears the results, the available preamble result, the wait for a
+pass, the freeze and the latched slip. ``abort`` stops any pass or evaluation
+at once and clears the available result, the wait and the freeze, so
+``o_pre_fp.valid`` falls and ``o_res.idle`` is high in the cycle after the
+abort. Neither produces ``done``. A pass that starts after the abort is
+processed normally. Taps that arrive after an abort without a new first tap
+are ignored.
 
 The pass geometry (span, noise region and peak tap) is derived from the
 active configuration through four register stages, so the first tap of a pass
-must come at least four cycles after ``arm``. In the block the first pass
-follows ``arm`` by several blocks.
+must come at least four cycles after ``arm``. The wait limit ``T_W`` takes
+four more stages, so the SFD match must come at least eight cycles after
+``arm``. In the block the first pass follows ``arm`` by several blocks.
