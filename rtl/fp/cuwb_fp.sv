@@ -4,7 +4,7 @@ module cuwb_fp
     input  logic      i_clk,
     input  logic      i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // event structs are shared, and the aligner slip and fractions are not applied yet
+    // event structs are shared, and the acquisition events are not used
     input  ctrl_t     i_ctrl,
     input  cfg_t      i_cfg,
     input  cir_t      i_pre_cir,
@@ -27,6 +27,11 @@ module cuwb_fp
   localparam int STS_NOISE_MIN = 192;
   localparam int STS_NOISE_MAX = 224;
   localparam int STS_NOISE_GAP = 160;
+  localparam int WAIT_W = 12;
+  localparam int WAIT_MAX = 2 ** WAIT_W - 1;
+  localparam int WAIT_BASE = 249;
+  localparam int WAIT_REL_W = LAG_W + 2;
+  localparam int WAIT_SUM_W = OFS_W + 1;
 
   typedef struct packed {
     logic             first;
@@ -51,6 +56,12 @@ module cuwb_fp
   logic        [    LAG_W-1:0]             span_base_r;
   logic        [   SPAN_W-1:0]             span_len_r;
   logic        [    TAP_W-1:0]             sts_noise_lo_r;
+
+  // wait limit for a pass in progress at the match
+  logic signed [WAIT_REL_W-1:0]            wait_rel_r;
+  logic        [   LAG_W-1:0]              wait_near_r;
+  logic        [WAIT_SUM_W-1:0]            wait_sum_r;
+  logic        [   WAIT_W-1:0]             wait_lim_r;
 
   // input stage
   cir_t                                    tap;
@@ -103,13 +114,18 @@ module cuwb_fp
   logic        [   SUBTAP_W:0]             mean_r;
   logic signed [ SUBTAP_W+1:0]             frac_term_r;
 
-  // preamble publication
-  logic                                    publish;
-  logic                                    pend_r;
-  logic        [    LAG_W-1:0]             pend_tap_r;
-  logic                                    pub_r;
-  logic        [    LAG_W-1:0]             pub_tap_r;
+  // preamble first path
+  logic                                    pre_start;
+  logic                                    pre_busy_r;
+  logic                                    pre_done_r;
+  logic                                    avail_r;
+  logic        [    LAG_W-1:0]             avail_tap_r;
+  logic                                    match_first;
+  logic                                    freeze;
+  logic                                    wait_r;
+  logic        [   WAIT_W-1:0]             wait_cnt_r;
   logic                                    frozen_r;
+  logic                                    frozen_found_r;
   logic        [    LAG_W-1:0]             frozen_tap_r;
 
   assign flush = i_ctrl.abort || i_ctrl.arm;
@@ -128,6 +144,15 @@ module cuwb_fp
     sts_noise_lo_r <= (i_cfg.win_pre > 8'(STS_NOISE_MAX - STS_NOISE_GAP)) ? TAP_W'(STS_NOISE_MAX) :
                       (i_cfg.win_pre < 8'(STS_NOISE_MIN - STS_NOISE_GAP)) ? TAP_W'(STS_NOISE_MIN) :
                       i_cfg.win_pre + TAP_W'(STS_NOISE_GAP);
+  end
+
+  // wait limit from the configuration
+  always_ff @(posedge i_clk) begin
+    wait_rel_r  <= $signed({2'b00, span_base_r}) - $signed({2'b00, peak_tap_r}) -
+                   $signed(WAIT_REL_W'(i_cfg.win_pre));
+    wait_near_r <= LAG_W'(WAIT_BASE) + LAG_W'(i_cfg.spread) + LAG_W'(wait_rel_r >>> 1);
+    wait_sum_r  <= WAIT_SUM_W'(wait_near_r) + WAIT_SUM_W'(i_cfg.sts_offset);
+    wait_lim_r  <= (wait_sum_r > WAIT_SUM_W'(WAIT_MAX)) ? WAIT_W'(WAIT_MAX) : WAIT_W'(wait_sum_r);
   end
 
   // input select, a pass is taken from its first tap
@@ -267,6 +292,7 @@ module cuwb_fp
       .i_cons     (cons_r),
       .i_ts_base  (ts_base_r),
       .i_frac_term(frac_term_r),
+      .i_pre_found(frozen_found_r),
       .o_busy     (eval_busy),
       .o_pre_valid(eval_pre_valid),
       .o_pre_found(eval_pre_found),
@@ -274,38 +300,54 @@ module cuwb_fp
       .o_res      (eval_res)
   );
 
-  // preamble first path, published at a block start and frozen at the sfd match
-  assign publish = i_acq_evt.blk_start && pend_r && !frozen_r;
+  // preamble first path, the latest result at the match or of the pass in progress
+  assign pre_start   = take && tap.first && !i_sts_cir.valid;
+  assign match_first = i_sfd_evt.match && !wait_r && !frozen_r;
+  assign freeze      = (match_first && !pre_busy_r && !pre_start) ||
+                       (wait_r && (pre_done_r || wait_cnt_r == WAIT_W'(1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      pend_r   <= 1'b0;
-      pub_r    <= 1'b0;
-      frozen_r <= 1'b0;
+      pre_busy_r     <= 1'b0;
+      pre_done_r     <= 1'b0;
+      avail_r        <= 1'b0;
+      wait_r         <= 1'b0;
+      wait_cnt_r     <= '0;
+      frozen_r       <= 1'b0;
+      frozen_found_r <= 1'b0;
     end else begin
+      if (pre_start) begin
+        pre_busy_r <= 1'b1;
+      end else if (eval_pre_valid) begin
+        pre_busy_r <= 1'b0;
+      end
+      pre_done_r <= eval_pre_valid;
       if (eval_pre_valid && eval_pre_found) begin
-        pend_r <= 1'b1;
-      end else if (publish) begin
-        pend_r <= 1'b0;
+        avail_r <= 1'b1;
       end
-      if (publish) begin
-        pub_r <= 1'b1;
+      if (freeze) begin
+        wait_r <= 1'b0;
+      end else if (match_first) begin
+        wait_r <= 1'b1;
       end
-      if (i_sfd_evt.match) begin
-        frozen_r <= 1'b1;
+      if (match_first) begin
+        wait_cnt_r <= wait_lim_r;
+      end else if (wait_r) begin
+        wait_cnt_r <= wait_cnt_r - WAIT_W'(1);
+      end
+      if (freeze) begin
+        frozen_r       <= 1'b1;
+        frozen_found_r <= avail_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (eval_pre_valid && eval_pre_found) begin
-      pend_tap_r <= eval_pre_tap;
+      avail_tap_r <= eval_pre_tap;
     end
-    if (publish) begin
-      pub_tap_r <= pend_tap_r;
-    end
-    if (i_sfd_evt.match && !frozen_r) begin
-      frozen_tap_r <= publish ? pend_tap_r : pub_r ? pub_tap_r : peak_tap_r;
+    if (freeze) begin
+      frozen_tap_r <= avail_r ? avail_tap_r : peak_tap_r;
     end
   end
 
@@ -313,7 +355,7 @@ module cuwb_fp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ctrl.arm) begin
       slip_r <= '0;
-    end else if (i_sfd_evt.match && !frozen_r) begin
+    end else if (match_first) begin
       slip_r <= i_fe_evt.slip;
     end
   end
@@ -399,6 +441,29 @@ module cuwb_fp
   property p_done_pulse;
     @(posedge i_clk) disable iff (!i_rst_n) o_res.done |=> !o_res.done;
   endproperty
+  property p_wait_or_frozen;
+    @(posedge i_clk) disable iff (!i_rst_n) !(wait_r && frozen_r);
+  endproperty
+  property p_wait_for_pass;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(wait_r) |-> pre_busy_r || pre_done_r;
+  endproperty
+  property p_wait_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      wait_r |-> wait_cnt_r != '0 && wait_cnt_r <= wait_lim_r;
+  endproperty
+  property p_wait_ends;
+    @(posedge i_clk) disable iff (!i_rst_n) wait_r && wait_cnt_r == WAIT_W'(1) && !flush |=> frozen_r;
+  endproperty
+  property p_frozen_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      frozen_r && !flush |=> frozen_r && $stable(frozen_tap_r) && $stable(frozen_found_r);
+  endproperty
+  property p_frozen_above_base;
+    @(posedge i_clk) disable iff (!i_rst_n) frozen_r |-> frozen_tap_r >= span_base_r;
+  endproperty
+  property p_pre_busy_preamble;
+    @(posedge i_clk) disable iff (!i_rst_n) take && tap.first && i_sts_cir.valid |-> !pre_busy_r;
+  endproperty
   a_one_stream :
   assert property (p_one_stream);
   a_pass_when_idle :
@@ -413,6 +478,20 @@ module cuwb_fp
   assert property (p_abort_idle);
   a_done_pulse :
   assert property (p_done_pulse);
+  a_wait_or_frozen :
+  assert property (p_wait_or_frozen);
+  a_wait_for_pass :
+  assert property (p_wait_for_pass);
+  a_wait_count :
+  assert property (p_wait_count);
+  a_wait_ends :
+  assert property (p_wait_ends);
+  a_frozen_held :
+  assert property (p_frozen_held);
+  a_frozen_above_base :
+  assert property (p_frozen_above_base);
+  a_pre_busy_preamble :
+  assert property (p_pre_busy_preamble);
 `endif
 
 endmodule
