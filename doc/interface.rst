@@ -168,13 +168,13 @@ Preamble passes
    A pass runs only if its first lag leaves the acquisition before the SFD
    match is signalled, and a pass in progress at the match completes. The
    preamble first path ``F`` is fixed at the match as the latest pass result
-   complete by then. If a pass is still being evaluated at the match, ``F``
-   waits for its result, but only for a limit set by the configuration that
-   keeps the STS window base ahead of the first STS pulse. After that limit
-   the pass is not used. If no pass has found a first path, ``F`` is the peak
-   tap ``P``, and the packet reports ``INCONSISTENT`` because its STS first
-   path cannot be checked. The first-path chapter gives the cycles and the
-   limit.
+   complete by then. If a pass is still being received or evaluated by the
+   first-path unit at the match, ``F`` waits for its result, but only up to
+   a limit ``T_W`` set by the configuration, which keeps the STS window base
+   ahead of the first STS pulse. After that limit the pass is not used. If
+   no pass has found a first path, ``F`` is the peak tap ``P``, and the
+   packet reports ``INCONSISTENT`` because its STS first path cannot be
+   checked. The first-path chapter gives the cycles and ``T_W``.
 
 STS window
    ``P = min(256, N/4)`` is the tap of the peak in the preamble CIR. With
@@ -622,7 +622,7 @@ backpressure. A pulse field is high for one cycle.
      - one tap per cycle: address and power; ``first`` and ``last`` frame a pass
    * - ``pre_fp_t``
      - fp to sts_feed
-     - preamble first-path tap, fixed at or shortly after the SFD match
+     - preamble first-path tap, fixed at the SFD match or up to ``T_W`` cycles later
    * - ``pulse_t``
      - sts_feed to sts_corr
      - one polarity per pulse with segment, first and last marks, window parity
