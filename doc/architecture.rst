@@ -131,8 +131,8 @@ Budgets
      - within 8 symbols
      - ``ceil(N/64) * L`` cycles plus pipeline, started after the block's last despread symbol
    * - Preamble pass
-     - result 37 cycles after the last tap, preamble first path fixed within ``T_W`` of the SFD match (20 cycles at the least)
-     - pass, accumulation and first-path evaluation end before block ``b+2`` starts. At the match the latest result is taken, or a pass in progress is waited for until its result or ``T_W``, which keeps the window base 8 cycles ahead of the first STS pulse
+     - result 37 cycles after the last tap, preamble first path fixed 11 cycles after the SFD match, or within ``T_W`` (20 to 280 cycles) while a pass is in progress
+     - pass, accumulation and first-path evaluation end before block ``b+2`` starts. At the match the latest result is taken, or a pass in progress is waited for until its result or ``T_W``, which keeps the window base 8 cycles ahead of the RMARKER chip and the first STS pulse at the STS units
    * - STS MACs
      - 32 per cycle
      - 32 lanes, eight-cycle reuse, no stall

@@ -138,3 +138,18 @@ the last column names the test or run that covers it or says that none does.
      - high
      - ``F`` is the latest result at the match, and a pass in progress is waited for up to ``T_W`` cycles. A packet without a preamble first path reports INCONSISTENT.
      - ``mp_l31_d4_abort_done`` (``make test-top``) and the early population of ``make accuracy``
+   * - 25
+     - The wait limit was sized against the first STS pulse only. ``cuwb_sts_feed`` reads the RMARKER fraction from the first delayed-stream cycle after it shows the window base, so a wait longer than ``257 + SPREAD`` cycles read the fraction late, up to 904 chips late with ``STS_OFFSET`` 1,024, and an aligner step inside that span moves the timestamp by a sample.
+     - medium
+     - ``T_W`` also keeps the base 8 cycles ahead of the RMARKER chip at the STS units, so it is ``249 + SPREAD + min(0, STS_OFFSET + ((B - P - WIN_PRE) >> 1))`` and never exceeds 280 cycles.
+     - Not covered by a case yet. It needs a top-level case with ``STS_OFFSET`` 1,024, an offset and a pass in progress at the match
+   * - 26
+     - ``cuwb_sfd`` starts a pass on a block whose first beat comes up to one cycle before the match, and its first tap reaches ``cuwb_fp`` up to 11 cycles after the match. Such a pass was never used, so a packet with one qualified block could report INCONSISTENT.
+     - low
+     - A pass whose first tap arrives by ``M + 11`` counts as in progress, and without one the first path is fixed in ``M + 11``.
+     - Freeze cases of ``make test-unit-fp`` with the first tap on and after the match
+   * - 27
+     - The available preamble result survived an SFD timeout, so a packet that confirmed again and had no new result by the freeze took ``F`` from the old preamble CIR and did not report a missing preamble first path.
+     - low
+     - ``i_sfd_evt.timeout`` clears the available result and discards the result of a pass in progress at the timeout.
+     - SFD timeout cases of ``make test-top`` compared with the model. No case has a result before the timeout and none after it

@@ -52,7 +52,7 @@ Ports
    * - ``i_sfd_evt``
      - in
      - ``sfd_evt_t``
-     - ``match`` fixes the preamble first path
+     - ``match`` fixes the preamble first path, ``timeout`` clears the available result
    * - ``i_feed_evt``
      - in
      - ``feed_evt_t``
@@ -278,37 +278,44 @@ A preamble pass with a first path produces ``B + j``, the local-maximum tap
 without interpolation. The result becomes available 37 cycles after the
 last tap of the pass (its cycle 37, see Timing) and replaces any earlier one.
 A pass with ``no_fp`` leaves the available result as it was.
+``i_sfd_evt.timeout`` clears the available result, because the next
+confirmation starts a new preamble CIR, and the result of a pass in progress
+at the timeout is discarded.
 
 The preamble first path ``F`` is fixed once per packet, in the freeze cycle
 ``Z``, as the result available in ``Z``, including one that becomes available
 in ``Z``. If no pass has produced a result by then, ``F = P`` and the packet
-has no preamble first path. With ``M`` the cycle of the first
-``i_sfd_evt.match`` after ``arm``, ``Z`` is chosen as follows:
+has no preamble first path. ``M`` is the cycle of the first
+``i_sfd_evt.match`` after ``arm``. A pass is in progress at the match if its
+first tap is valid at the input in cycle ``M + 11`` or earlier and its cycle
+37 comes after ``M``. ``Z`` is chosen as follows:
 
-* ``Z = M`` if no preamble pass is in progress in ``M``. A pass is in
-  progress if its first tap was valid at the input in ``M`` or earlier and
-  its cycle 37 comes after ``M``.
-* Otherwise ``Z`` is the earlier of cycle 37 of that pass and cycle
-  ``M + T_W``.
+* ``Z = M + 11`` if no pass is in progress at the match.
+* Otherwise ``Z`` is the earlier of cycle ``M + T_W`` and the first cycle 37
+  after ``M``.
 
-``o_pre_fp.valid`` is high from ``Z + 1`` until the next ``arm`` or
-``abort``, and ``o_pre_fp.tap`` carries ``F`` while it is high. A pass whose
-first tap arrives after ``M``, or whose cycle 37 comes after ``M + T_W``, is
+``cuwb_sfd`` starts a pass only on a block whose first beat comes before the
+match, and its taps reach this unit 12 cycles after their beats, so every
+pass it starts is seen by cycle ``M + 11``. ``o_pre_fp.valid`` is high from
+``Z + 1`` until the next ``arm`` or ``abort``, and ``o_pre_fp.tap`` carries
+``F`` while it is high. A pass whose cycle 37 comes after ``M + T_W`` is
 evaluated but not used. The wait limit is
 
 .. code-block:: text
 
-   T_W = min(4095, 249 + SPREAD + STS_OFFSET + ((B - P - WIN_PRE) >> 1))
+   T_W = 249 + SPREAD + min(0, STS_OFFSET + ((B - P - WIN_PRE) >> 1))
 
-with ``B`` the preamble span base and an arithmetic shift, so ``T_W`` is at
-least 20. With ``R`` the RMARKER sample index, the match comes 58 cycles
-after the stream cycle of chip ``floor(R/2) - SPREAD``, the STS units see
-that stream 320 cycles later, ``cuwb_sts_feed`` shows the window base 4
-cycles after ``o_pre_fp.valid`` rises, and ``F`` is never below ``B``. A
-freeze by ``M + T_W`` therefore makes the window base known at least 8 cycles
-before the first STS pulse is due, less one cycle for each aligner insert in
-between, so the STS window never waits for a pass. The cap of 4,095 cycles
-is longer than any pass.
+with ``B`` the preamble span base and an arithmetic shift, so ``T_W`` lies
+between 20 and 280. With ``R`` the RMARKER sample index, the match comes 58
+cycles after the stream cycle of chip ``floor(R/2) - SPREAD``, the STS units
+see that stream 320 cycles later, and ``cuwb_sts_feed`` shows the window base
+4 cycles after ``o_pre_fp.valid`` rises. The feed needs the base before chip
+``floor(R/2)`` arrives, for the RMARKER fraction, and before the first pulse,
+whose chip is at least ``floor(R/2) + STS_OFFSET + ((B - P - WIN_PRE) >> 1)``
+because ``F`` is never below ``B``. A freeze by ``M + T_W`` therefore makes
+the window base known at least 8 cycles before either chip reaches the STS
+units, less one cycle for each aligner insert in between, so the STS window
+never waits for a pass.
 
 The preamble search assumes a code with ideal periodic autocorrelation, as
 the ternary preamble codes of IEEE 802.15.4 have. With any other code the
@@ -493,5 +500,5 @@ are ignored.
 The pass geometry (span, noise region and peak tap) is derived from the
 active configuration through four register stages, so the first tap of a pass
 must come at least four cycles after ``arm``. The wait limit ``T_W`` takes
-four more stages, so the SFD match must come at least eight cycles after
+three more stages, so the SFD match must come at least seven cycles after
 ``arm``. In the block the first pass follows ``arm`` by several blocks.
