@@ -131,8 +131,8 @@ Budgets
      - within 8 symbols
      - ``ceil(N/64) * L`` cycles plus pipeline, started after the block's last despread symbol
    * - Preamble pass
-     - result 37 cycles after the last tap, preamble first path fixed 11 cycles after the SFD match, or within ``T_W`` (20 to 280 cycles) while a pass is in progress
-     - pass, accumulation and first-path evaluation end before block ``b+2`` starts. At the match the latest result is taken, or a pass in progress is waited for until its result or ``T_W``, which keeps the window base 8 cycles ahead of the RMARKER chip and the first STS pulse at the STS units
+     - result 37 cycles after the last tap, preamble first path fixed in the cycle after the SFD match
+     - pass, accumulation and first-path evaluation end before block ``b+2`` starts. The match takes the latest result that is complete and comes from a block before the SFD, and never waits for a pass
    * - STS MACs
      - 32 per cycle
      - 32 lanes, eight-cycle reuse, no stall
@@ -163,13 +163,13 @@ raised against it later. The fixes are part of the design:
 * After reset the feed refuses START and holds ``o_sts_tready`` low until
   firmware has reset the key unit and written FLUSH, so that no beat of an
   interrupted packet reaches the next one.
-* The preamble first path is the latest preamble result at the SFD match. A
-  pass still in progress is waited for only up to a limit derived from the
-  configuration, which keeps the window base ahead of the first STS pulse, so
-  the STS window never waits for a pass. A result published only at block
-  boundaries was lost when the match came between a pass and the next block
-  start.
-* A packet whose preamble gave no first path reports the consistency flag,
-  because its STS first path cannot be checked against the preamble.
+* The preamble first path is the latest result complete at the SFD match
+  from a block that ends before the SFD, so the STS window never waits for a
+  pass. A result published only at block boundaries was lost when the match
+  came between a pass and the next block start, and a block that holds SFD
+  symbols has too little gain for a first path.
+* A packet without such a result reports ``PRE_NONE``, so that firmware can
+  tell a consistency check against the peak tap from one against a preamble
+  first path.
 
 ``doc/design_review.rst`` lists every finding with its test.

@@ -134,22 +134,32 @@ the last column names the test or run that covers it or says that none does.
      - A timeout in the cycle before a command cycle turns that command into the restart, and the restart clears both counts. The budget is restated. The reciprocal is a 25-step restoring division and the product a serial multiply.
      - Timeout cases of ``make test-top`` compared with the model
    * - 24
-     - A 32-symbol preamble gives one qualified block, whose pass ends about 100 cycles before the SFD match with no block start in between. Nothing is published, ``F`` falls back to the peak tap, and a multipath packet reports INCONSISTENT. In use case 2, 10 of 1,000 packets with early energy kept the flag clear. Three never confirmed, four had no qualified block, two had a pass whose result came 1,615 and 1,990 cycles after the match, and one had a preamble first path. In the six without a preamble first path the check compared the STS first path with the peak tap.
+     - A 32-symbol preamble gives one qualified block, whose pass ends about 100 cycles before the SFD match with no block start in between. Nothing is published, ``F`` falls back to the peak tap, and a multipath packet reports INCONSISTENT. In use case 2, 10 of 1,000 packets with early energy kept the flag clear. Three never confirmed, four had no qualified block, two had a pass whose result came 1,615 and 1,990 cycles after the match, and one had a preamble first path.
      - high
-     - ``F`` is the latest result at the match, and a pass in progress is waited for up to ``T_W`` cycles. A packet without a preamble first path reports INCONSISTENT.
-     - ``mp_l31_d4_abort_done`` (``make test-top``) and the early population of ``make accuracy``
+     - ``F`` is the latest result complete at the match, with no publication step. The packets without a preamble first path are reported by ``PRE_NONE``.
+     - ``mp_l31_d4_abort_done`` (``make test-top``), whose only pass turned out to come from a block with SFD symbols (row 25), so it reports ``PRE_NONE`` and still INCONSISTENT. The early population of ``make accuracy``
    * - 25
-     - The wait limit was sized against the first STS pulse only. ``cuwb_sts_feed`` reads the RMARKER fraction from the first delayed-stream cycle after it shows the window base, so a wait longer than ``257 + SPREAD`` cycles read the fraction late, up to 904 chips late with ``STS_OFFSET`` 1,024, and an aligner step inside that span moves the timestamp by a sample.
-     - medium
-     - ``T_W`` also keeps the base 8 cycles ahead of the RMARKER chip at the STS units, so it is ``249 + SPREAD + min(0, STS_OFFSET + ((B - P - WIN_PRE) >> 1))`` and never exceeds 280 cycles.
-     - Not covered by a case yet. It needs a top-level case with ``STS_OFFSET`` 1,024, an offset and a pass in progress at the match
+     - A block that holds SFD symbols qualifies when it is the reference block, and its pass can then be the only one. The rule of row 24 took its result, or waited for it, so line-of-sight packets with a 32-symbol preamble took ``F`` up to 57 taps early or reported INCONSISTENT, and with a long ``STS_OFFSET`` the window opened 152 taps early.
+     - high
+     - Only a pass of a block that ends before the first SFD symbol sets ``F``. ``cuwb_fp`` places each pass from the block starts and the confirmed lag and compares its end with ``R - SFD_LEN*N`` at the match. The reference block itself is not changed.
+     - ``los_l31_d4_registers``, ``los_l31_d4_stream_errors`` and ``mp_l31_d4_abort_done``, whose only pass comes from a block with SFD symbols (``make test-top``)
    * - 26
-     - ``cuwb_sfd`` starts a pass on a block whose first beat comes up to one cycle before the match, and its first tap reaches ``cuwb_fp`` up to 11 cycles after the match. Such a pass was never used, so a packet with one qualified block could report INCONSISTENT.
-     - low
-     - A pass whose first tap arrives by ``M + 11`` counts as in progress, and without one the first path is fixed in ``M + 11``.
-     - Freeze cases of ``make test-unit-fp`` with the first tap on and after the match
+     - A wait for a pass in progress longer than ``257 + SPREAD`` cycles made ``cuwb_sts_feed`` read the RMARKER fraction after the RMARKER, which moved the timestamp by up to 63 ps, or by a sample when an aligner step fell in between.
+     - medium
+     - The match no longer waits for a pass, and the first path is fixed in the cycle after the match.
+     - Every top-level case compares ``RES_TS`` with the model (``make test-top``)
    * - 27
-     - The available preamble result survived an SFD timeout, so a packet that confirmed again and had no new result by the freeze took ``F`` from the old preamble CIR and did not report a missing preamble first path.
+     - A pass that ``cuwb_sfd`` starts just before the match reaches ``cuwb_fp`` after it and was never used, although the interface text let ``F`` wait for it.
      - low
-     - ``i_sfd_evt.timeout`` clears the available result and discards the result of a pass in progress at the timeout.
+     - The interface text says that a pass not complete at the match is not used.
+     - Text only
+   * - 28
+     - The available preamble result survived an SFD timeout, so a packet that confirmed again with no new result took ``F`` from the old preamble CIR.
+     - low
+     - ``i_sfd_evt.timeout`` clears the kept results and discards the result of a pass in progress at the timeout.
      - SFD timeout cases of ``make test-top`` compared with the model. No case has a result before the timeout and none after it
+   * - 29
+     - The port row of ``cuwb_sts_feed`` still said that ``F`` freezes at the match, and ``i_acq_evt`` was left unused on ``cuwb_fp``.
+     - low
+     - The row gives the cycle in which ``F`` is valid, and ``cuwb_fp`` now uses ``i_acq_evt`` to place the passes.
+     - Text only

@@ -167,15 +167,12 @@ Preamble passes
    (a pass), and the first-path unit evaluates the preamble CIR once per pass.
    A pass runs only if its first lag leaves the acquisition before the SFD
    match is signalled, and a pass in progress at the match completes. The
-   preamble first path ``F`` is the latest pass result complete at the
-   match. If a pass is still running at the match, ``F`` waits for its
-   result, but only up to a limit ``T_W`` set by the configuration, which
-   keeps the STS window base known before the RMARKER and the first STS pulse
-   reach the STS units. After that limit the pass is not used. If no pass has
-   found a first path, ``F`` is the peak tap ``P``, and the packet reports
-   ``INCONSISTENT`` because its STS first path cannot be checked. An SFD
-   timeout drops the results of the old preamble CIR. The first-path chapter
-   gives the cycles and ``T_W``.
+   preamble first path ``F`` is the latest result, complete at the match, of
+   a pass whose block ends before the first SFD symbol. A pass that has not
+   completed by the match is not used. If no result qualifies, ``F`` is the
+   peak tap ``P`` and ``RES_FLAGS.PRE_NONE`` is set. An SFD timeout drops
+   the results of the old preamble CIR. The first-path chapter gives the
+   exact rule and its cycles.
 
 STS window
    ``P = min(256, N/4)`` is the tap of the peak in the preamble CIR. With
@@ -465,7 +462,7 @@ two wait states.
    * - 0x100
      - RES_FLAGS
      - RO
-     - 0 VALID, 1 NO_FP, 2 INCONSISTENT, 3 NONCOH, 4 GAIN_CHANGED, 11:8 RELIABLE per segment
+     - 0 VALID, 1 NO_FP, 2 INCONSISTENT, 3 NONCOH, 4 GAIN_CHANGED, 5 PRE_NONE, 11:8 RELIABLE per segment
    * - 0x104
      - RES_TS_LO
      - RO
@@ -623,7 +620,7 @@ backpressure. A pulse field is high for one cycle.
      - one tap per cycle: address and power; ``first`` and ``last`` frame a pass
    * - ``pre_fp_t``
      - fp to sts_feed
-     - preamble first-path tap, fixed no later than ``T_W`` cycles after the SFD match
+     - preamble first-path tap, fixed in the cycle after the SFD match
    * - ``pulse_t``
      - sts_feed to sts_corr
      - one polarity per pulse with segment, first and last marks, window parity

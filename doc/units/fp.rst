@@ -48,11 +48,11 @@ Ports
    * - ``i_acq_evt``
      - in
      - ``acq_evt_t``
-     - not used
+     - ``blk_start`` and the ``lag`` of ``confirm`` place each preamble pass
    * - ``i_sfd_evt``
      - in
      - ``sfd_evt_t``
-     - ``match`` fixes the preamble first path, ``timeout`` clears the available result
+     - ``match`` and ``rmarker`` fix the preamble first path, ``timeout`` clears the results
    * - ``i_feed_evt``
      - in
      - ``feed_evt_t``
@@ -276,46 +276,44 @@ Preamble result
 
 A preamble pass with a first path produces ``B + j``, the local-maximum tap
 without interpolation. The result becomes available 37 cycles after the
-last tap of the pass (its cycle 37, see Timing) and replaces any earlier one.
-A pass with ``no_fp`` leaves the available result as it was.
-``i_sfd_evt.timeout`` clears the available result, because the next
-confirmation starts a new preamble CIR, and the result of a pass in progress
-at the timeout is discarded.
+last tap of the pass (its cycle 37, see Timing). A pass with ``no_fp``
+produces no result.
 
-The preamble first path ``F`` is fixed once per packet, in the freeze cycle
-``Z``, as the result available in ``Z``, including one that becomes available
-in ``Z``. If no pass has produced a result by then, ``F = P`` and the packet
-has no preamble first path. ``M`` is the cycle of the first
-``i_sfd_evt.match`` after ``arm``. A pass is in progress at the match if its
-first tap is valid at the input in cycle ``M + 11`` or earlier and its cycle
-37 comes after ``M``. ``Z`` is chosen as follows:
+The preamble first path ``F`` is the latest result of a pass whose block
+ends before the first SFD symbol. Each pass is the accumulation of one
+eight-symbol block, and the unit places it from ``i_acq_evt``:
 
-* ``Z = M + 11`` if no pass is in progress at the match.
-* Otherwise ``Z`` is the earlier of cycle ``M + T_W`` and the first cycle 37
-  after ``M``.
+#. ``k`` counts the cycles with ``i_acq_evt.blk_start`` since ``arm``, and
+   ``p`` is ``i_acq_evt.lag`` in the latest cycle with
+   ``i_acq_evt.confirm`` (zero before the first).
+#. A pass whose first tap comes when ``k`` block starts have been counted,
+   including one in the same cycle, is the pass of block ``k - 2``. Its
+   block ends at sample ``E = 8*N*(k - 1) + p``, the end of the block's last
+   symbol on the confirmed grid.
+#. With ``M`` the cycle of the first ``i_sfd_evt.match`` after ``arm``,
+   ``R`` the value of ``i_sfd_evt.rmarker`` in ``M`` and ``K = SFD_LEN``, the
+   SFD starts at sample ``R - K*N``. A result is eligible if
+   ``E <= R - K*N`` and it is available in ``M`` or earlier.
+#. ``F`` is the eligible result of the latest pass. If no result is
+   eligible, ``F = P`` and ``pre_none`` is set.
 
-``cuwb_sfd`` starts a pass only on a block whose first beat comes before the
-match, and its taps reach this unit 12 cycles after their beats, so every
-pass it starts is seen by cycle ``M + 11``. ``o_pre_fp.valid`` is high from
-``Z + 1`` until the next ``arm`` or ``abort``, and ``o_pre_fp.tap`` carries
-``F`` while it is high. A pass whose cycle 37 comes after ``M + T_W`` is
-evaluated but not used. The wait limit is
+``F`` is fixed in cycle ``M + 1``. ``o_pre_fp.valid`` is high from ``M + 2``
+until the next ``arm`` or ``abort``, and ``o_pre_fp.tap`` carries ``F``
+while it is high. A pass that has not completed by ``M`` is evaluated but
+not used, so the STS window never waits for a pass. The unit keeps the nine
+latest results. With an SFD of at most 64 symbols no more than eight passes
+of blocks that overlap the SFD complete before the match, so the latest
+eligible result is always among them.
 
-.. code-block:: text
+``i_sfd_evt.timeout`` clears the kept results, because the next confirmation
+starts a new preamble CIR, and the result of a pass in progress at the
+timeout is discarded. A pass is in progress at a cycle if its first tap came
+in that cycle or earlier and its cycle 37 comes later.
 
-   T_W = 249 + SPREAD + min(0, STS_OFFSET + ((B - P - WIN_PRE) >> 1))
-
-with ``B`` the preamble span base and an arithmetic shift, so ``T_W`` lies
-between 20 and 280. With ``R`` the RMARKER sample index, the match comes 58
-cycles after the stream cycle of chip ``floor(R/2) - SPREAD``, the STS units
-see that stream 320 cycles later, and ``cuwb_sts_feed`` shows the window base
-4 cycles after ``o_pre_fp.valid`` rises. The feed needs the base before chip
-``floor(R/2)`` arrives, for the RMARKER fraction, and before the first pulse,
-whose chip is at least ``floor(R/2) + STS_OFFSET + ((B - P - WIN_PRE) >> 1)``
-because ``F`` is never below ``B``. A freeze by ``M + T_W`` therefore makes
-the window base known at least 8 cycles before either chip reaches the STS
-units, less one cycle for each aligner insert in between, so the STS window
-never waits for a pass.
+A block that holds SFD symbols can qualify for the preamble CIR, and when it
+is the reference block it can even be the only pass. Its coherent gain is
+low and its first path can lie many taps early, so such a pass never sets
+``F``.
 
 The preamble search assumes a code with ideal periodic autocorrelation, as
 the ternary preamble codes of IEEE 802.15.4 have. With any other code the
@@ -353,12 +351,11 @@ Consistency
    ``inconsistent`` is set when any of these holds:
 
    * ``no_fp`` is set;
-   * no pass result was fixed as ``F`` (see Preamble result);
    * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``.
 
-   Without a preamble first path the STS first path cannot be checked, so
-   it is reported as inconsistent rather than compared with the peak tap.
+   With ``pre_none`` set the window is placed by the peak tap ``P``, so the
+   consistency check compares the STS first path with the peak.
 
 Quality
    The first-path SNR in quarter-dB. With ``D = LG(fp_pow) - LG(noise)``,
@@ -384,6 +381,9 @@ When ``no_fp`` is set, ``fp_tap``, ``fp_frac``, ``fp_pow``, ``quality`` and
    * - ``inconsistent``
      - 1
      - STS and preamble first paths disagree
+   * - ``pre_none``
+     - 1
+     - no pass result was eligible for ``F``, set from the freeze, zero before it
    * - ``ts_rel``
      - 40
      - timestamp in 1/128 chip from chip 0, signed
@@ -489,9 +489,9 @@ first tap of a pass is valid at the input until the figures above.
 Arm and abort
 -------------
 
-``arm`` clears the results, the available preamble result, the wait for a
-pass, the freeze and the latched slip. ``abort`` stops any pass or evaluation
-at once and clears the available result, the wait and the freeze, so
+``arm`` clears the results, the kept preamble results, the block count, the
+freeze and the latched slip. ``abort`` stops any pass or evaluation at once
+and clears the kept results and the freeze, so
 ``o_pre_fp.valid`` falls and ``o_res.idle`` is high in the cycle after the
 abort. Neither produces ``done``. A pass that starts after the abort is
 processed normally. Taps that arrive after an abort without a new first tap
@@ -499,6 +499,4 @@ are ignored.
 
 The pass geometry (span, noise region and peak tap) is derived from the
 active configuration through four register stages, so the first tap of a pass
-must come at least four cycles after ``arm``. The wait limit ``T_W`` takes
-three more stages, so the SFD match must come at least seven cycles after
-``arm``. In the block the first pass follows ``arm`` by several blocks.
+must come at least four cycles after ``arm``. In the block the first pass follows ``arm`` by several blocks.

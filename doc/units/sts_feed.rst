@@ -52,7 +52,7 @@ Ports
    * - ``i_pre_fp``
      - in
      - ``pre_fp_t``
-     - preamble first path ``F``, frozen at the match
+     - preamble first path ``F``, valid from the second cycle after the match
    * - ``o_pulse``
      - out
      - ``pulse_t``
