@@ -288,8 +288,8 @@ eight-symbol block, and the unit places it from ``i_acq_evt``:
    ``i_acq_evt.confirm`` (zero before the first).
 #. A pass whose first tap comes when ``k`` block starts have been counted,
    including one in the same cycle, is the pass of block ``k - 2``. Its
-   block ends at sample ``E = 8*N*(k - 1) + p``, the end of the block's last
-   symbol on the confirmed grid.
+   block ends at sample ``E = 8*N*max(k - 1, 0) + p``, the end of the
+   block's last symbol on the confirmed grid.
 #. With ``M`` the cycle of the first ``i_sfd_evt.match`` after ``arm``,
    ``R`` the value of ``i_sfd_evt.rmarker`` in ``M`` and ``K = SFD_LEN``, the
    SFD starts at sample ``R - K*N``. A result is eligible if
