@@ -301,7 +301,8 @@ eight-symbol block, and the unit places it from ``i_acq_evt``:
 until the next ``arm`` or ``abort``, and ``o_pre_fp.tap`` carries ``F``
 while it is high. A pass that has not completed by ``M`` is evaluated but
 not used, so the STS window never waits for a pass. The unit keeps the nine
-latest results. With an SFD of at most 64 symbols no more than eight passes
+latest results in flops, each as its tap and ``E + K*N`` (36 bits), and
+compares the nine values with ``R`` in parallel in cycle ``M``. With an SFD of at most 64 symbols no more than eight passes
 of blocks that overlap the SFD complete before the match, so the latest
 eligible result is always among them.
 
