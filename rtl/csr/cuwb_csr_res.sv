@@ -53,6 +53,7 @@ module cuwb_csr_res
   logic        [  SEG_MAX-1:0][PHASE_W-1:0] seg_phase_r;
   logic                                     no_fp_r;
   logic                                     inconsistent_r;
+  logic                                     pre_none_r;
   logic        [    TAP_W-1:0]              fp_tap_r;
   logic        [ SUBTAP_W-1:0]              fp_frac_r;
   logic        [    LAG_W-1:0]              pre_fp_r;
@@ -107,6 +108,7 @@ module cuwb_csr_res
       ts_hi_r <= i_fp_res.ts_rel[TS_W-1:TS_HALF];
       no_fp_r <= i_fp_res.no_fp;
       inconsistent_r <= i_fp_res.inconsistent;
+      pre_none_r <= i_fp_res.pre_none;
       fp_tap_r <= i_fp_res.fp_tap;
       fp_frac_r <= i_fp_res.fp_frac;
       pre_fp_r <= i_fp_res.pre_fp;
@@ -134,6 +136,7 @@ module cuwb_csr_res
     words[RES_FLAGS][2]      = inconsistent_r;
     words[RES_FLAGS][3]      = noncoh_r;
     words[RES_FLAGS][4]      = gain_changed_r;
+    words[RES_FLAGS][5]      = pre_none_r;
     words[RES_FLAGS][11:8]   = reliable_r;
 
     words[RES_TS_LO]         = {ts_hi_r[31-TS_HALF:0], ts_lo_r};

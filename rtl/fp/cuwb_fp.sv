@@ -4,7 +4,7 @@ module cuwb_fp
     input  logic      i_clk,
     input  logic      i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // event structs are shared, and the acquisition events are not used
+    // event structs are shared, and only some of their fields are used here
     input  ctrl_t     i_ctrl,
     input  cfg_t      i_cfg,
     input  cir_t      i_pre_cir,
@@ -27,11 +27,9 @@ module cuwb_fp
   localparam int STS_NOISE_MIN = 192;
   localparam int STS_NOISE_MAX = 224;
   localparam int STS_NOISE_GAP = 160;
-  localparam int WAIT_W = 12;
-  localparam int WAIT_MAX = 2 ** WAIT_W - 1;
-  localparam int WAIT_BASE = 249;
-  localparam int WAIT_REL_W = LAG_W + 2;
-  localparam int WAIT_SUM_W = OFS_W + 1;
+  localparam int HIST = 9;
+  localparam int KEY_W = SIDX_W + 1;
+  localparam int SFD_SPAN_W = LAG_W + 1 + SFD_LEN_W;
 
   typedef struct packed {
     logic             first;
@@ -57,11 +55,8 @@ module cuwb_fp
   logic        [   SPAN_W-1:0]             span_len_r;
   logic        [    TAP_W-1:0]             sts_noise_lo_r;
 
-  // wait limit for a pass in progress at the match
-  logic signed [WAIT_REL_W-1:0]            wait_rel_r;
-  logic        [   LAG_W-1:0]              wait_near_r;
-  logic        [WAIT_SUM_W-1:0]            wait_sum_r;
-  logic        [   WAIT_W-1:0]             wait_lim_r;
+  // sfd length in samples
+  logic        [SFD_SPAN_W-1:0]            sfd_span_r;
 
   // input stage
   cir_t                                    tap;
@@ -114,19 +109,34 @@ module cuwb_fp
   logic        [   SUBTAP_W:0]             mean_r;
   logic signed [ SUBTAP_W+1:0]             frac_term_r;
 
-  // preamble first path
+  // block of each preamble pass
+  logic                                    blk_seen_r;
+  logic        [     KEY_W-1:0]            blk_base_r;
+  logic        [     KEY_W-1:0]            blk_base_nxt;
+  logic        [     LAG_W-1:0]            grid_lag_r;
+  logic        [     LAG_W-1:0]            grid_lag_nxt;
+  logic        [     KEY_W-1:0]            pass_base_r;
+  logic        [     LAG_W-1:0]            pass_lag_r;
+  logic        [     KEY_W-1:0]            blk_end_r;
+  logic        [     KEY_W-1:0]            pass_key_r;
+
+  // preamble results and first path
   logic                                    pre_start;
   logic                                    pre_busy_r;
-  logic                                    pre_done_r;
-  logic                                    avail_r;
-  logic        [    LAG_W-1:0]             avail_tap_r;
+  logic                                    pre_stale_r;
+  logic                                    push;
+  logic        [      HIST-1:0]            hist_valid_r;
+  logic        [      HIST-1:0][LAG_W-1:0] hist_tap_r;
+  logic        [      HIST-1:0][KEY_W-1:0] hist_key_r;
   logic                                    match_first;
-  logic                                    freeze;
-  logic                                    wait_r;
-  logic        [   WAIT_W-1:0]             wait_cnt_r;
+  logic                                    matched_r;
+  logic                                    select_r;
+  logic        [      HIST-1:0]            eligible_r;
+  logic                                    found;
+  logic        [     LAG_W-1:0]            found_tap;
   logic                                    frozen_r;
   logic                                    frozen_found_r;
-  logic        [    LAG_W-1:0]             frozen_tap_r;
+  logic        [     LAG_W-1:0]            frozen_tap_r;
 
   assign flush = i_ctrl.abort || i_ctrl.arm;
 
@@ -146,13 +156,8 @@ module cuwb_fp
                       i_cfg.win_pre + TAP_W'(STS_NOISE_GAP);
   end
 
-  // wait limit from the configuration
   always_ff @(posedge i_clk) begin
-    wait_rel_r  <= $signed({2'b00, span_base_r}) - $signed({2'b00, peak_tap_r}) -
-                   $signed(WAIT_REL_W'(i_cfg.win_pre));
-    wait_near_r <= LAG_W'(WAIT_BASE) + LAG_W'(i_cfg.spread) + LAG_W'(wait_rel_r >>> 1);
-    wait_sum_r  <= WAIT_SUM_W'(wait_near_r) + WAIT_SUM_W'(i_cfg.sts_offset);
-    wait_lim_r  <= (wait_sum_r > WAIT_SUM_W'(WAIT_MAX)) ? WAIT_W'(WAIT_MAX) : WAIT_W'(wait_sum_r);
+    sfd_span_r <= SFD_SPAN_W'(sym_r) * SFD_SPAN_W'(i_cfg.sfd_len);
   end
 
   // input select, a pass is taken from its first tap
@@ -292,7 +297,6 @@ module cuwb_fp
       .i_cons     (cons_r),
       .i_ts_base  (ts_base_r),
       .i_frac_term(frac_term_r),
-      .i_pre_found(frozen_found_r),
       .o_busy     (eval_busy),
       .o_pre_valid(eval_pre_valid),
       .o_pre_found(eval_pre_found),
@@ -300,54 +304,114 @@ module cuwb_fp
       .o_res      (eval_res)
   );
 
-  // preamble first path, the latest result at the match or of the pass in progress
+  // block end of a preamble pass, 8*N*(k-1) + p after k block starts
+  assign blk_base_nxt = !i_acq_evt.blk_start ? blk_base_r :
+                        blk_seen_r ? blk_base_r + KEY_W'({sym_r, 3'b000}) : '0;
+  assign grid_lag_nxt = i_acq_evt.confirm ? i_acq_evt.lag : grid_lag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ctrl.arm) begin
+      blk_seen_r <= 1'b0;
+      blk_base_r <= '0;
+      grid_lag_r <= '0;
+    end else begin
+      if (i_acq_evt.blk_start) begin
+        blk_seen_r <= 1'b1;
+      end
+      blk_base_r <= blk_base_nxt;
+      grid_lag_r <= grid_lag_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pre_start) begin
+      pass_base_r <= blk_base_nxt;
+      pass_lag_r  <= grid_lag_nxt;
+    end
+    blk_end_r  <= pass_base_r + KEY_W'(pass_lag_r);
+    pass_key_r <= blk_end_r + KEY_W'(sfd_span_r);
+  end
+
+  // kept results, newest first, none taken from the match on
   assign pre_start   = take && tap.first && !i_sts_cir.valid;
-  assign match_first = i_sfd_evt.match && !wait_r && !frozen_r;
-  assign freeze      = (match_first && !pre_busy_r && !pre_start) ||
-                       (wait_r && (pre_done_r || wait_cnt_r == WAIT_W'(1)));
+  assign match_first = i_sfd_evt.match && !matched_r;
+  assign push        = eval_pre_valid && eval_pre_found && !pre_stale_r && !matched_r && !match_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      pre_busy_r     <= 1'b0;
-      pre_done_r     <= 1'b0;
-      avail_r        <= 1'b0;
-      wait_r         <= 1'b0;
-      wait_cnt_r     <= '0;
-      frozen_r       <= 1'b0;
-      frozen_found_r <= 1'b0;
+      pre_busy_r   <= 1'b0;
+      pre_stale_r  <= 1'b0;
+      hist_valid_r <= '0;
     end else begin
       if (pre_start) begin
         pre_busy_r <= 1'b1;
       end else if (eval_pre_valid) begin
         pre_busy_r <= 1'b0;
       end
-      pre_done_r <= eval_pre_valid;
-      if (eval_pre_valid && eval_pre_found) begin
-        avail_r <= 1'b1;
-      end
-      if (freeze) begin
-        wait_r <= 1'b0;
-      end else if (match_first) begin
-        wait_r <= 1'b1;
-      end
-      if (match_first) begin
-        wait_cnt_r <= wait_lim_r;
-      end else if (wait_r) begin
-        wait_cnt_r <= wait_cnt_r - WAIT_W'(1);
-      end
-      if (freeze) begin
-        frozen_r       <= 1'b1;
-        frozen_found_r <= avail_r;
+
+      // a timeout starts a new preamble cir, so older results are dropped
+      if (i_sfd_evt.timeout) begin
+        pre_stale_r  <= (pre_busy_r && !eval_pre_valid) || pre_start;
+        hist_valid_r <= '0;
+      end else begin
+        if (eval_pre_valid) begin
+          pre_stale_r <= 1'b0;
+        end
+        if (push) begin
+          hist_valid_r <= {hist_valid_r[HIST-2:0], 1'b1};
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (eval_pre_valid && eval_pre_found) begin
-      avail_tap_r <= eval_pre_tap;
+    if (push) begin
+      hist_tap_r <= {hist_tap_r[HIST-2:0], eval_pre_tap};
+      hist_key_r <= {hist_key_r[HIST-2:0], pass_key_r};
     end
-    if (freeze) begin
-      frozen_tap_r <= avail_r ? avail_tap_r : peak_tap_r;
+  end
+
+  // at the match, results of blocks that end before the sfd start at rmarker - sfd_len*n
+  always_ff @(posedge i_clk) begin
+    if (match_first) begin
+      for (int i = 0; i < HIST; i++) begin
+        eligible_r[i] <= hist_valid_r[i] && hist_key_r[i] <= KEY_W'(i_sfd_evt.rmarker);
+      end
+    end
+  end
+
+  always_comb begin
+    found     = 1'b0;
+    found_tap = peak_tap_r;
+    for (int i = HIST - 1; i >= 0; i--) begin
+      if (eligible_r[i]) begin
+        found     = 1'b1;
+        found_tap = hist_tap_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      matched_r      <= 1'b0;
+      select_r       <= 1'b0;
+      frozen_r       <= 1'b0;
+      frozen_found_r <= 1'b0;
+    end else begin
+      if (match_first) begin
+        matched_r <= 1'b1;
+      end
+      select_r <= match_first;
+      if (select_r) begin
+        frozen_r       <= 1'b1;
+        frozen_found_r <= found;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (select_r) begin
+      frozen_tap_r <= found_tap;
     end
   end
 
@@ -405,9 +469,10 @@ module cuwb_fp
   assign o_pre_fp.tap   = frozen_tap_r;
 
   always_comb begin
-    o_res        = eval_res;
-    o_res.pre_fp = frozen_r ? frozen_tap_r : '0;
-    o_res.idle   = !flight_r && !eval_busy;
+    o_res          = eval_res;
+    o_res.pre_fp   = frozen_r ? frozen_tap_r : '0;
+    o_res.pre_none = frozen_r && !frozen_found_r;
+    o_res.idle     = !flight_r && !eval_busy;
   end
 
 `ifndef SYNTHESIS
@@ -441,18 +506,21 @@ module cuwb_fp
   property p_done_pulse;
     @(posedge i_clk) disable iff (!i_rst_n) o_res.done |=> !o_res.done;
   endproperty
-  property p_wait_or_frozen;
-    @(posedge i_clk) disable iff (!i_rst_n) !(wait_r && frozen_r);
+  property p_freeze_after_match;
+    @(posedge i_clk) disable iff (!i_rst_n) match_first && !flush |=> select_r ##1 frozen_r;
   endproperty
-  property p_wait_for_pass;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(wait_r) |-> pre_busy_r || pre_done_r;
+  property p_match_before_freeze;
+    @(posedge i_clk) disable iff (!i_rst_n) frozen_r |-> matched_r;
   endproperty
-  property p_wait_count;
+  property p_hist_prefix;
+    @(posedge i_clk) disable iff (!i_rst_n) (hist_valid_r[HIST-1:1] & ~hist_valid_r[HIST-2:0]) == '0;
+  endproperty
+  property p_hist_order;
     @(posedge i_clk) disable iff (!i_rst_n)
-      wait_r |-> wait_cnt_r != '0 && wait_cnt_r <= wait_lim_r;
+      hist_valid_r[1] |-> hist_key_r[1] <= hist_key_r[0];
   endproperty
-  property p_wait_ends;
-    @(posedge i_clk) disable iff (!i_rst_n) wait_r && wait_cnt_r == WAIT_W'(1) && !flush |=> frozen_r;
+  property p_stale_in_pass;
+    @(posedge i_clk) disable iff (!i_rst_n) pre_stale_r |-> pre_busy_r;
   endproperty
   property p_frozen_held;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -478,14 +546,16 @@ module cuwb_fp
   assert property (p_abort_idle);
   a_done_pulse :
   assert property (p_done_pulse);
-  a_wait_or_frozen :
-  assert property (p_wait_or_frozen);
-  a_wait_for_pass :
-  assert property (p_wait_for_pass);
-  a_wait_count :
-  assert property (p_wait_count);
-  a_wait_ends :
-  assert property (p_wait_ends);
+  a_freeze_after_match :
+  assert property (p_freeze_after_match);
+  a_match_before_freeze :
+  assert property (p_match_before_freeze);
+  a_hist_prefix :
+  assert property (p_hist_prefix);
+  a_hist_order :
+  assert property (p_hist_order);
+  a_stale_in_pass :
+  assert property (p_stale_in_pass);
   a_frozen_held :
   assert property (p_frozen_held);
   a_frozen_above_base :

@@ -314,6 +314,7 @@ package cuwb_pkg;
     logic done;
     logic no_fp;
     logic inconsistent;
+    logic pre_none;
     logic signed [TS_W-1:0] ts_rel;
     logic [TAP_W-1:0] fp_tap;
     logic [SUBTAP_W-1:0] fp_frac;
