@@ -290,10 +290,10 @@ eight-symbol block, and the unit places it from ``i_acq_evt``:
    including one in the same cycle, is the pass of block ``k - 2``. Its
    block ends at sample ``E = 8*N*max(k - 1, 0) + p``, the end of the
    block's last symbol on the confirmed grid.
-#. With ``M`` the cycle of the first ``i_sfd_evt.match`` after ``arm``,
-   ``R`` the value of ``i_sfd_evt.rmarker`` in ``M`` and ``K = SFD_LEN``, the
-   SFD starts at sample ``R - K*N``. A result is eligible if
-   ``E <= R - K*N`` and it is available in ``M`` or earlier.
+#. With ``M`` the cycle of the first ``i_sfd_evt.match`` after ``arm`` or
+   ``abort``, ``R`` the value of ``i_sfd_evt.rmarker`` in ``M`` and
+   ``K = SFD_LEN``, the SFD starts at sample ``R - K*N``. A result is
+   eligible if ``E <= R - K*N`` and it is available in ``M`` or earlier.
 #. ``F`` is the eligible result of the latest pass. If no result is
    eligible, ``F = P`` and ``pre_none`` is set.
 
@@ -302,9 +302,10 @@ until the next ``arm`` or ``abort``, and ``o_pre_fp.tap`` carries ``F``
 while it is high. A pass that has not completed by ``M`` is evaluated but
 not used, so the STS window never waits for a pass. The unit keeps the nine
 latest results in flops, each as its tap and ``E + K*N`` (36 bits), and
-compares the nine values with ``R`` in parallel in cycle ``M``. With an SFD of at most 64 symbols no more than eight passes
-of blocks that overlap the SFD complete before the match, so the latest
-eligible result is always among them.
+compares the nine values with ``R`` in parallel in cycle ``M``. With an SFD
+of at most 64 symbols no more than eight passes of blocks that overlap the
+SFD complete before the match, so the latest eligible result is always among
+them.
 
 ``i_sfd_evt.timeout`` clears the kept results, because the next confirmation
 starts a new preamble CIR, and the result of a pass in progress at the
