@@ -132,8 +132,8 @@ Budgets
      - within 8 symbols
      - ``ceil(N/64) * L`` cycles plus pipeline, started after the block's last despread symbol
    * - Preamble pass
-     - published by the block start after next
-     - pass, accumulation and first-path evaluation end before block ``b+2`` starts
+     - result 37 cycles after the last tap, preamble first path fixed in the cycle after the SFD match
+     - pass, accumulation and first-path evaluation end before block ``b+2`` starts. The match takes the latest result that is complete and comes from a block before the SFD, and never waits for a pass
    * - STS MACs
      - 32 per cycle
      - 32 lanes, eight-cycle reuse, no stall
@@ -150,7 +150,7 @@ Budgets
 Design decisions
 ----------------
 
-The plan was reviewed before the design started, and four further cases were
+The plan was reviewed before the design started, and further cases were
 raised against it later. The fixes are part of the design:
 
 * Each STS accumulator entry carries a written bit, cleared at arm, abort and
@@ -164,8 +164,14 @@ raised against it later. The fixes are part of the design:
 * After reset the feed refuses START and holds ``o_sts_tready`` low until
   firmware has reset the key unit and written FLUSH, so that no beat of an
   interrupted packet reaches the next one.
-* The preamble first path is published at block boundaries and frozen at the
-  SFD match, so the STS window never waits for a pass in progress.
+* The preamble first path is the latest result complete at the SFD match
+  from a block that ends before the SFD, so the STS window never waits for a
+  pass. A result published only at block boundaries was lost when the match
+  came between a pass and the next block start, and a block that holds SFD
+  symbols has too little gain for a first path.
+* A packet without such a result reports ``PRE_NONE``, so that firmware can
+  tell a consistency check against the peak tap from one against a preamble
+  first path.
 
 ``doc/design_review.rst`` lists every finding with its test.
 

@@ -3,9 +3,10 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through it. A second set of cases was
-raised against the plan afterwards, and a third (rows 16 to 23) against the
-design of acquisition under offset, and a fourth (rows 24 to 26) against the
-confirmation with its own factor. Every case below held. The fix column
+raised against the plan afterwards, a third (rows 16 to 23) against the
+design of acquisition under offset, a fourth (rows 24 to 26) against the
+confirmation with its own factor, and the rows from 27 on against the
+preamble first path. Every case below held. The fix column
 gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
@@ -148,3 +149,33 @@ the last column names the test or run that covers it or says that none does.
      - low
      - The README text is replaced with the sixteen-bin sweep and the confirmation figures of row 16.
      - None
+   * - 27
+     - A 32-symbol preamble gives one qualified block, whose pass ends about 100 cycles before the SFD match with no block start in between. Nothing is published, ``F`` falls back to the peak tap, and a multipath packet reports INCONSISTENT. In use case 2, 10 of 1,000 packets with early energy kept the flag clear. Three never confirmed, four had no qualified block, two had a pass whose result came 1,615 and 1,990 cycles after the match, and one had a preamble first path.
+     - high
+     - ``F`` is the latest result complete at the match, with no publication step. The packets without a preamble first path are reported by ``PRE_NONE``.
+     - ``mp_l31_d4_abort_done`` (``make test-top``), whose only pass turned out to come from a block with SFD symbols (row 28), so it reports ``PRE_NONE`` and still INCONSISTENT. The early population of ``make accuracy``
+   * - 28
+     - A block that holds SFD symbols qualifies when it is the reference block, and its pass can then be the only one. The rule of row 24 took its result, or waited for it, so line-of-sight packets with a 32-symbol preamble took ``F`` up to 57 taps early or reported INCONSISTENT, and with a long ``STS_OFFSET`` the window opened 152 taps early.
+     - high
+     - Only a pass of a block that ends before the first SFD symbol sets ``F``. ``cuwb_fp`` places each pass from the block starts and the confirmed lag and compares its end with ``R - SFD_LEN*N`` at the match. The reference block itself is not changed.
+     - ``los_l31_d4_registers``, ``los_l31_d4_stream_errors`` and ``mp_l31_d4_abort_done``, whose only pass comes from a block with SFD symbols (``make test-top``)
+   * - 29
+     - A wait for a pass in progress longer than ``257 + SPREAD`` cycles made ``cuwb_sts_feed`` read the RMARKER fraction after the RMARKER, which moved the timestamp by up to 63 ps, or by a sample when an aligner step fell in between.
+     - medium
+     - The match no longer waits for a pass, and the first path is fixed in the cycle after the match.
+     - Every top-level case compares ``RES_TS`` with the model (``make test-top``)
+   * - 30
+     - A pass that ``cuwb_sfd`` starts just before the match reaches ``cuwb_fp`` after it and was never used, although the interface text let ``F`` wait for it.
+     - low
+     - The interface text says that a pass not complete at the match is not used.
+     - Text only
+   * - 31
+     - The available preamble result survived an SFD timeout, so a packet that confirmed again with no new result took ``F`` from the old preamble CIR.
+     - low
+     - ``i_sfd_evt.timeout`` clears the kept results and discards the result of a pass in progress at the timeout.
+     - SFD timeout cases of ``make test-top`` compared with the model. No case has a result before the timeout and none after it
+   * - 32
+     - The port row of ``cuwb_sts_feed`` still said that ``F`` freezes at the match, and ``i_acq_evt`` was left unused on ``cuwb_fp``.
+     - low
+     - The row gives the cycle in which ``F`` is valid, and ``cuwb_fp`` now uses ``i_acq_evt`` to place the passes.
+     - Text only

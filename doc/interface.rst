@@ -166,12 +166,14 @@ Timestamp
 Preamble passes
    After confirmation each qualified block CIR is added into the preamble CIR
    (a pass), and the first-path unit evaluates the preamble CIR once per pass.
-   The first-path unit publishes the result of a pass at the next block start
-   (``acq_evt_t.blk_start``) after the result is complete. A pass runs only if
-   its first lag leaves the acquisition before the SFD match is signalled, and
-   a pass in progress at the match completes. At the match the published
-   preamble first path ``F`` freezes, including a publication in the same
-   cycle. If nothing was published, ``F`` is the peak tap ``P``.
+   A pass runs only if its first lag leaves the acquisition before the SFD
+   match is signalled, and a pass in progress at the match completes. The
+   preamble first path ``F`` is the latest result, complete at the match, of
+   a pass whose block ends before the first SFD symbol. A pass that has not
+   completed by the match is not used. If no result qualifies, ``F`` is the
+   peak tap ``P`` and ``RES_FLAGS.PRE_NONE`` is set. An SFD timeout drops
+   the results of the old preamble CIR. The first-path chapter gives the
+   exact rule and its cycles.
 
 STS window
    ``P = min(256, N/4)`` is the tap of the confirmed lag in the preamble CIR. With
@@ -461,7 +463,7 @@ two wait states.
    * - 0x100
      - RES_FLAGS
      - RO
-     - 0 VALID, 1 NO_FP, 2 INCONSISTENT, 3 NONCOH, 4 GAIN_CHANGED, 11:8 RELIABLE per segment
+     - 0 VALID, 1 NO_FP, 2 INCONSISTENT, 3 NONCOH, 4 GAIN_CHANGED, 5 PRE_NONE, 11:8 RELIABLE per segment
    * - 0x104
      - RES_TS_LO
      - RO
@@ -631,7 +633,7 @@ backpressure. A pulse field is high for one cycle.
      - one tap per cycle: address and power; ``first`` and ``last`` frame a pass
    * - ``pre_fp_t``
      - fp to sts_feed
-     - preamble first-path tap, frozen at the SFD match
+     - preamble first-path tap, fixed in the cycle after the SFD match
    * - ``pulse_t``
      - sts_feed to sts_corr
      - one polarity per pulse with segment, first and last marks, window parity

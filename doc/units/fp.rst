@@ -48,11 +48,11 @@ Ports
    * - ``i_acq_evt``
      - in
      - ``acq_evt_t``
-     - ``blk_start`` publishes a pending preamble result
+     - ``blk_start`` and the ``lag`` of ``confirm`` place each preamble pass
    * - ``i_sfd_evt``
      - in
      - ``sfd_evt_t``
-     - ``match`` freezes the preamble first path
+     - ``match`` and ``rmarker`` fix the preamble first path, ``timeout`` clears the results
    * - ``i_feed_evt``
      - in
      - ``feed_evt_t``
@@ -275,17 +275,47 @@ Preamble result
 ---------------
 
 A preamble pass with a first path produces ``B + j``, the local-maximum tap
-without interpolation. It becomes pending in the cycle after completion and
-replaces any result still pending. A pass with ``no_fp`` leaves the pending
-result as it was.
+without interpolation. The result becomes available 37 cycles after the
+last tap of the pass (its cycle 37, see Timing). A pass with ``no_fp``
+produces no result.
 
-A pending result is published in the first cycle with
-``i_acq_evt.blk_start`` and clears the pending flag. ``i_sfd_evt.match``
-freezes the published value ``F``, including a publication in the same cycle.
-If nothing has been published by then, ``F = P``. ``o_pre_fp.valid`` is high
-from the cycle after the match until the next ``arm`` or ``abort``, and
-``o_pre_fp.tap`` carries ``F`` while it is high. A pass in progress at the
-match is evaluated but not published.
+The preamble first path ``F`` is the latest result of a pass whose block
+ends before the first SFD symbol. Each pass is the accumulation of one
+eight-symbol block, and the unit places it from ``i_acq_evt``:
+
+#. ``k`` counts the cycles with ``i_acq_evt.blk_start`` since ``arm``, and
+   ``p`` is ``i_acq_evt.lag`` in the latest cycle with
+   ``i_acq_evt.confirm`` (zero before the first).
+#. A pass whose first tap comes when ``k`` block starts have been counted,
+   including one in the same cycle, is the pass of block ``k - 2``. Its
+   block ends at sample ``E = 8*N*max(k - 1, 0) + p``, the end of the
+   block's last symbol on the confirmed grid.
+#. With ``M`` the cycle of the first ``i_sfd_evt.match`` after ``arm`` or
+   ``abort``, ``R`` the value of ``i_sfd_evt.rmarker`` in ``M`` and
+   ``K = SFD_LEN``, the SFD starts at sample ``R - K*N``. A result is
+   eligible if ``E <= R - K*N`` and it is available in ``M`` or earlier.
+#. ``F`` is the eligible result of the latest pass. If no result is
+   eligible, ``F = P`` and ``pre_none`` is set.
+
+``F`` is fixed in cycle ``M + 1``. ``o_pre_fp.valid`` is high from ``M + 2``
+until the next ``arm`` or ``abort``, and ``o_pre_fp.tap`` carries ``F``
+while it is high. A pass that has not completed by ``M`` is evaluated but
+not used, so the STS window never waits for a pass. The unit keeps the nine
+latest results in flops, each as its tap and ``E + K*N`` (36 bits), and
+compares the nine values with ``R`` in parallel in cycle ``M``. With an SFD
+of at most 64 symbols no more than eight passes of blocks that overlap the
+SFD complete before the match, so the latest eligible result is always among
+them.
+
+``i_sfd_evt.timeout`` clears the kept results, because the next confirmation
+starts a new preamble CIR, and the result of a pass in progress at the
+timeout is discarded. A pass is in progress at a cycle if its first tap came
+in that cycle or earlier and its cycle 37 comes later.
+
+A block that holds SFD symbols can qualify for the preamble CIR, and when it
+is the reference block it can even be the only pass. Its coherent gain is
+low and its first path can lie many taps early, so such a pass never sets
+``F``.
 
 The preamble search assumes a code with ideal periodic autocorrelation, as
 the ternary preamble codes of IEEE 802.15.4 have. With any other code the
@@ -326,6 +356,9 @@ Consistency
    * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``.
 
+   With ``pre_none`` set the window is placed by the peak tap ``P``, so the
+   consistency check compares the STS first path with the peak.
+
 Quality
    The first-path SNR in quarter-dB. With ``D = LG(fp_pow) - LG(noise)``,
    ``quality = max(0, (771 * D + 2048) >> 12)`` (arithmetic shift). The
@@ -350,6 +383,9 @@ When ``no_fp`` is set, ``fp_tap``, ``fp_frac``, ``fp_pow``, ``quality`` and
    * - ``inconsistent``
      - 1
      - STS and preamble first paths disagree
+   * - ``pre_none``
+     - 1
+     - no pass result was eligible for ``F``, set from the freeze, zero before it
    * - ``ts_rel``
      - 40
      - timestamp in 1/128 chip from chip 0, signed
@@ -446,24 +482,23 @@ The figures are fixed and do not depend on the data or the configuration.
      - 58
    * - preamble evaluation complete and ``o_res.idle`` high again
      - 36
-   * - preamble result pending, publishable by ``blk_start``
+   * - preamble result available for ``F``
      - 37
 
-A preamble pass therefore publishes at a block start that comes at least 37
-cycles after its last tap. ``o_res.idle`` is low from the cycle after the
+``o_res.idle`` is low from the cycle after the
 first tap of a pass is valid at the input until the figures above.
 
 Arm and abort
 -------------
 
-``arm`` clears the results, the pending and published preamble first path,
-the freeze and the latched slip. ``abort`` stops any pass or evaluation at
-once and clears the pending result and the freeze, so ``o_pre_fp.valid``
-falls and ``o_res.idle`` is high in the cycle after the abort. Neither
-produces ``done``. A pass that starts after the abort is processed normally.
-Taps that arrive after an abort without a new first tap are ignored.
+``arm`` clears the results, the kept preamble results, the block count, the
+freeze and the latched slip. ``abort`` stops any pass or evaluation at once
+and clears the kept results and the freeze, so
+``o_pre_fp.valid`` falls and ``o_res.idle`` is high in the cycle after the
+abort. Neither produces ``done``. A pass that starts after the abort is
+processed normally. Taps that arrive after an abort without a new first tap
+are ignored.
 
 The pass geometry (span, noise region and peak tap) is derived from the
 active configuration through four register stages, so the first tap of a pass
-must come at least four cycles after ``arm``. In the block the first pass
-follows ``arm`` by several blocks.
+must come at least four cycles after ``arm``. In the block the first pass follows ``arm`` by several blocks.

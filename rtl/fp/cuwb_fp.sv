@@ -7,7 +7,7 @@ module cuwb_fp
     input  logic      i_clk,
     input  logic      i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // event structs are shared, and the aligner slip and fractions are not applied yet
+    // event structs are shared, and only some of their fields are used here
     input  ctrl_t     i_ctrl,
     input  cfg_t      i_cfg,
     input  cir_t      i_pre_cir,
@@ -30,6 +30,9 @@ module cuwb_fp
   localparam int STS_NOISE_MIN = 192;
   localparam int STS_NOISE_MAX = 224;
   localparam int STS_NOISE_GAP = 160;
+  localparam int HIST = 9;
+  localparam int KEY_W = SIDX_W + 1;
+  localparam int SFD_SPAN_W = LAG_W + 1 + SFD_LEN_W;
 
   typedef struct packed {
     logic             first;
@@ -54,6 +57,9 @@ module cuwb_fp
   logic        [    LAG_W-1:0]             span_base_r;
   logic        [   SPAN_W-1:0]             span_len_r;
   logic        [    TAP_W-1:0]             sts_noise_lo_r;
+
+  // sfd length in samples
+  logic        [SFD_SPAN_W-1:0]            sfd_span_r;
 
   // input stage
   cir_t                                    tap;
@@ -106,14 +112,34 @@ module cuwb_fp
   logic        [   SUBTAP_W:0]             mean_r;
   logic signed [ SUBTAP_W+1:0]             frac_term_r;
 
-  // preamble publication
-  logic                                    publish;
-  logic                                    pend_r;
-  logic        [    LAG_W-1:0]             pend_tap_r;
-  logic                                    pub_r;
-  logic        [    LAG_W-1:0]             pub_tap_r;
+  // block of each preamble pass
+  logic                                    blk_seen_r;
+  logic        [     KEY_W-1:0]            blk_base_r;
+  logic        [     KEY_W-1:0]            blk_base_nxt;
+  logic        [     LAG_W-1:0]            grid_lag_r;
+  logic        [     LAG_W-1:0]            grid_lag_nxt;
+  logic        [     KEY_W-1:0]            pass_base_r;
+  logic        [     LAG_W-1:0]            pass_lag_r;
+  logic        [     KEY_W-1:0]            blk_end_r;
+  logic        [     KEY_W-1:0]            pass_key_r;
+
+  // preamble results and first path
+  logic                                    pre_start;
+  logic                                    pre_busy_r;
+  logic                                    pre_stale_r;
+  logic                                    push;
+  logic        [      HIST-1:0]            hist_valid_r;
+  logic        [      HIST-1:0][LAG_W-1:0] hist_tap_r;
+  logic        [      HIST-1:0][KEY_W-1:0] hist_key_r;
+  logic                                    match_first;
+  logic                                    matched_r;
+  logic                                    select_r;
+  logic        [      HIST-1:0]            eligible_r;
+  logic                                    found;
+  logic        [     LAG_W-1:0]            found_tap;
   logic                                    frozen_r;
-  logic        [    LAG_W-1:0]             frozen_tap_r;
+  logic                                    frozen_found_r;
+  logic        [     LAG_W-1:0]            frozen_tap_r;
 
   assign flush = i_ctrl.abort || i_ctrl.arm;
 
@@ -131,6 +157,10 @@ module cuwb_fp
     sts_noise_lo_r <= (i_cfg.win_pre > 8'(STS_NOISE_MAX - STS_NOISE_GAP)) ? TAP_W'(STS_NOISE_MAX) :
                       (i_cfg.win_pre < 8'(STS_NOISE_MIN - STS_NOISE_GAP)) ? TAP_W'(STS_NOISE_MIN) :
                       i_cfg.win_pre + TAP_W'(STS_NOISE_GAP);
+  end
+
+  always_ff @(posedge i_clk) begin
+    sfd_span_r <= SFD_SPAN_W'(sym_r) * SFD_SPAN_W'(i_cfg.sfd_len);
   end
 
   // input select, a pass is taken from its first tap
@@ -280,38 +310,114 @@ module cuwb_fp
       .o_res      (eval_res)
   );
 
-  // preamble first path, published at a block start and frozen at the sfd match
-  assign publish = i_acq_evt.blk_start && pend_r && !frozen_r;
+  // block end of a preamble pass, 8*N*(k-1) + p after k block starts
+  assign blk_base_nxt = !i_acq_evt.blk_start ? blk_base_r :
+                        blk_seen_r ? blk_base_r + KEY_W'({sym_r, 3'b000}) : '0;
+  assign grid_lag_nxt = i_acq_evt.confirm ? i_acq_evt.lag : grid_lag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ctrl.arm) begin
+      blk_seen_r <= 1'b0;
+      blk_base_r <= '0;
+      grid_lag_r <= '0;
+    end else begin
+      if (i_acq_evt.blk_start) begin
+        blk_seen_r <= 1'b1;
+      end
+      blk_base_r <= blk_base_nxt;
+      grid_lag_r <= grid_lag_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pre_start) begin
+      pass_base_r <= blk_base_nxt;
+      pass_lag_r  <= grid_lag_nxt;
+    end
+    blk_end_r  <= pass_base_r + KEY_W'(pass_lag_r);
+    pass_key_r <= blk_end_r + KEY_W'(sfd_span_r);
+  end
+
+  // kept results, newest first, none taken from the match on
+  assign pre_start   = take && tap.first && !i_sts_cir.valid;
+  assign match_first = i_sfd_evt.match && !matched_r;
+  assign push        = eval_pre_valid && eval_pre_found && !pre_stale_r && !matched_r && !match_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      pend_r   <= 1'b0;
-      pub_r    <= 1'b0;
-      frozen_r <= 1'b0;
+      pre_busy_r   <= 1'b0;
+      pre_stale_r  <= 1'b0;
+      hist_valid_r <= '0;
     end else begin
-      if (eval_pre_valid && eval_pre_found) begin
-        pend_r <= 1'b1;
-      end else if (publish) begin
-        pend_r <= 1'b0;
+      if (pre_start) begin
+        pre_busy_r <= 1'b1;
+      end else if (eval_pre_valid) begin
+        pre_busy_r <= 1'b0;
       end
-      if (publish) begin
-        pub_r <= 1'b1;
-      end
-      if (i_sfd_evt.match) begin
-        frozen_r <= 1'b1;
+
+      // a timeout starts a new preamble cir, so older results are dropped
+      if (i_sfd_evt.timeout) begin
+        pre_stale_r  <= (pre_busy_r && !eval_pre_valid) || pre_start;
+        hist_valid_r <= '0;
+      end else begin
+        if (eval_pre_valid) begin
+          pre_stale_r <= 1'b0;
+        end
+        if (push) begin
+          hist_valid_r <= {hist_valid_r[HIST-2:0], 1'b1};
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (eval_pre_valid && eval_pre_found) begin
-      pend_tap_r <= eval_pre_tap;
+    if (push) begin
+      hist_tap_r <= {hist_tap_r[HIST-2:0], eval_pre_tap};
+      hist_key_r <= {hist_key_r[HIST-2:0], pass_key_r};
     end
-    if (publish) begin
-      pub_tap_r <= pend_tap_r;
+  end
+
+  // at the match, results of blocks that end before the sfd start at rmarker - sfd_len*n
+  always_ff @(posedge i_clk) begin
+    if (match_first) begin
+      for (int i = 0; i < HIST; i++) begin
+        eligible_r[i] <= hist_valid_r[i] && hist_key_r[i] <= KEY_W'(i_sfd_evt.rmarker);
+      end
     end
-    if (i_sfd_evt.match && !frozen_r) begin
-      frozen_tap_r <= publish ? pend_tap_r : pub_r ? pub_tap_r : peak_tap_r;
+  end
+
+  always_comb begin
+    found     = 1'b0;
+    found_tap = peak_tap_r;
+    for (int i = HIST - 1; i >= 0; i--) begin
+      if (eligible_r[i]) begin
+        found     = 1'b1;
+        found_tap = hist_tap_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      matched_r      <= 1'b0;
+      select_r       <= 1'b0;
+      frozen_r       <= 1'b0;
+      frozen_found_r <= 1'b0;
+    end else begin
+      if (match_first) begin
+        matched_r <= 1'b1;
+      end
+      select_r <= match_first;
+      if (select_r) begin
+        frozen_r       <= 1'b1;
+        frozen_found_r <= found;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (select_r) begin
+      frozen_tap_r <= found_tap;
     end
   end
 
@@ -319,7 +425,7 @@ module cuwb_fp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ctrl.arm) begin
       slip_r <= '0;
-    end else if (i_sfd_evt.match && !frozen_r) begin
+    end else if (match_first) begin
       slip_r <= i_fe_evt.slip;
     end
   end
@@ -369,9 +475,10 @@ module cuwb_fp
   assign o_pre_fp.tap   = frozen_tap_r;
 
   always_comb begin
-    o_res        = eval_res;
-    o_res.pre_fp = frozen_r ? frozen_tap_r : '0;
-    o_res.idle   = !flight_r && !eval_busy;
+    o_res          = eval_res;
+    o_res.pre_fp   = frozen_r ? frozen_tap_r : '0;
+    o_res.pre_none = frozen_r && !frozen_found_r;
+    o_res.idle     = !flight_r && !eval_busy;
   end
 
 `ifndef SYNTHESIS
@@ -405,6 +512,32 @@ module cuwb_fp
   property p_done_pulse;
     @(posedge i_clk) disable iff (!i_rst_n) o_res.done |=> !o_res.done;
   endproperty
+  property p_freeze_after_match;
+    @(posedge i_clk) disable iff (!i_rst_n) match_first && !flush |=> select_r ##1 frozen_r;
+  endproperty
+  property p_match_before_freeze;
+    @(posedge i_clk) disable iff (!i_rst_n) frozen_r |-> matched_r;
+  endproperty
+  property p_hist_prefix;
+    @(posedge i_clk) disable iff (!i_rst_n) (hist_valid_r[HIST-1:1] & ~hist_valid_r[HIST-2:0]) == '0;
+  endproperty
+  property p_hist_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      hist_valid_r[1] |-> hist_key_r[1] <= hist_key_r[0];
+  endproperty
+  property p_stale_in_pass;
+    @(posedge i_clk) disable iff (!i_rst_n) pre_stale_r |-> pre_busy_r;
+  endproperty
+  property p_frozen_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      frozen_r && !flush |=> frozen_r && $stable(frozen_tap_r) && $stable(frozen_found_r);
+  endproperty
+  property p_frozen_above_base;
+    @(posedge i_clk) disable iff (!i_rst_n) frozen_r |-> frozen_tap_r >= span_base_r;
+  endproperty
+  property p_pre_busy_preamble;
+    @(posedge i_clk) disable iff (!i_rst_n) take && tap.first && i_sts_cir.valid |-> !pre_busy_r;
+  endproperty
   a_one_stream :
   assert property (p_one_stream);
   a_pass_when_idle :
@@ -419,6 +552,22 @@ module cuwb_fp
   assert property (p_abort_idle);
   a_done_pulse :
   assert property (p_done_pulse);
+  a_freeze_after_match :
+  assert property (p_freeze_after_match);
+  a_match_before_freeze :
+  assert property (p_match_before_freeze);
+  a_hist_prefix :
+  assert property (p_hist_prefix);
+  a_hist_order :
+  assert property (p_hist_order);
+  a_stale_in_pass :
+  assert property (p_stale_in_pass);
+  a_frozen_held :
+  assert property (p_frozen_held);
+  a_frozen_above_base :
+  assert property (p_frozen_above_base);
+  a_pre_busy_preamble :
+  assert property (p_pre_busy_preamble);
 `endif
 
 endmodule
