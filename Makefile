@@ -48,6 +48,7 @@ include dv/accuracy/accuracy.mk
 include dv/mutants.mk
 include dv/formal/formal.mk
 include dv/tb/coverage.mk
+include dv/gls/gls.mk
 
 test: tools
 	$(MAKE) test-unit
