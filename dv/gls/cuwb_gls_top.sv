@@ -229,7 +229,10 @@ module cuwb_gls_top;
 
     while (irq !== 1'b1 && cycle < max_cycles) begin
       next_cycle();
-      if (cycle % 1000 == 0) $display("INFO cycle %0d chip %0d beat %0d", cycle, chip, beat);
+      if (cycle % 1000 == 0) begin
+        $display("INFO cycle %0d chip %0d beat %0d", cycle, chip, beat);
+        $fflush;
+      end
     end
     if (irq !== 1'b1) begin
       $display("RESULT FAIL no interrupt within %0d cycles, o_irq %b", max_cycles, irq);

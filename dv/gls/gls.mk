@@ -1,6 +1,12 @@
 GLS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 GLS_BUILD ?= $(GLS_ROOT)/build/gls
-GLS_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+# GLS_UNITS=1 takes the stand-in of cuwb_gls_units.v and the unit netlists of
+# make synth SYN_DESIGN=cuwb_<unit>, with % in GLS_UNIT_WORK for the unit
+GLS_UNITS ?= 0
+GLS_UNIT_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-syn-cuwb_%
+GLS_UNIT_NETLIST = $(GLS_ROOT)/dv/gls/cuwb_gls_units.v \
+  $(foreach unit,fe sfd sts_feed csr,$(subst %,$(unit),$(GLS_UNIT_WORK))/results/asap7/cuwb/base/1_2_yosys.v)
+GLS_NETLIST ?= $(if $(filter 1,$(GLS_UNITS)),$(GLS_UNIT_NETLIST),$(SYN_RESULTS)/1_2_yosys.v)
 GLS_CASE ?= los_l31_d4_seg1
 GLS_CIR ?= 1
 GLS_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -13,7 +19,9 @@ GLS_RUN := $(GLS_BUILD)/$(GLS_CASE)
 # the netlist of make synth, or another one named by GLS_NETLIST
 gls-netlist:
 	@command -v iverilog > /dev/null || { echo "missing tool: iverilog"; exit 1; }
-	@[ -f $(GLS_NETLIST) ] || { echo "no netlist at $(GLS_NETLIST), run make synth first"; exit 1; }
+	@for file in $(GLS_NETLIST); do \
+	  [ -f $$file ] || { echo "no netlist at $$file, run make synth first"; exit 1; }; \
+	done
 	@[ -f $(GLS_STDCELL)/empty.v ] || { echo "no cell models in $(GLS_STDCELL)"; exit 1; }
 	@mkdir -p $(GLS_BUILD)
 
