@@ -48,6 +48,7 @@ include dv/accuracy/accuracy.mk
 include dv/mutants.mk
 include dv/formal/formal.mk
 include dv/tb/coverage.mk
+include dv/gls/gls.mk
 
 # The testbenches are built with coverage, so that make coverage can take
 # over the data of these runs. The unit testbenches build and run while the
