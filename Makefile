@@ -53,14 +53,14 @@ include dv/tb/coverage.mk
 # over the data of these runs. The unit testbenches build and run while the
 # top-level testbench builds, and every part runs even when an earlier one
 # fails. The top-level build runs outside the job server of the unit run,
-# because Verilator hands its compile to a job server when it finds one and
-# would then share the unit run's few slots.
+# because Verilator hands its compile to a job server when it finds one. For
+# the same reason the unit run has UNIT_JOBS slots for each unit and one more.
 TEST_VFLAGS = TB_COV_VFLAGS='$(COV_VFLAGS)' UNIT_COV_VFLAGS='$(COV_VFLAGS)'
 
 test: tools
 	@status=0; \
 	$(MAKE) --no-print-directory tb-build $(TEST_VFLAGS) & build=$$!; \
-	$(MAKE) --no-print-directory -j$(words $(UNIT_NAMES)) test-unit $(TEST_VFLAGS) || status=1; \
+	$(MAKE) --no-print-directory -j$$(( $(words $(UNIT_NAMES)) * ($(UNIT_JOBS) + 1) )) test-unit $(TEST_VFLAGS) || status=1; \
 	wait $$build || true; \
 	$(MAKE) --no-print-directory test-top $(TEST_VFLAGS) || status=1; \
 	$(MAKE) --no-print-directory accuracy-ci $(TEST_VFLAGS) || status=1; \
