@@ -46,7 +46,7 @@ RANGING = {
 
 # frequency search when offsets are drawn, from the preamble limit at 40 ppm
 SWEEP_PPM_MAX = 40.0
-SWEEP_PSR = 408
+SWEEP_PSR = 328
 SWEEP_CONF_FACTOR = 0x70
 SWEEP_LAG_TOL = 0
 
@@ -70,7 +70,7 @@ def sweep_settings(case, ppm_max):
     if ppm_max > SWEEP_PPM_MAX:
         raise ValueError(f"no preamble limit is specified beyond {SWEEP_PPM_MAX:g} ppm")
     block_chips = 8 * case["code_len"] * case["spread"]
-    step = 2 ** 22 // block_chips
+    step = 2 ** 23 // block_chips
     half_bins = math.ceil(ppm_to_increment(ppm_max) / step - 0.5)
 
     # The timeout counts symbols from confirmation, which never comes before
