@@ -560,6 +560,12 @@ Limits
   2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` equal to ``DET_FACTOR``
   confirm by block 17 in only 73% of packets at this SNR. False
   confirmations on noise occur about 1.5 times in 10,000 blocks.
+* Bins of one turn at 40 ppm. Seven bins of one turn per block (``BIN_STEP``
+  2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` 0x70 and ``LAG_TOL`` 0 need
+  41 blocks, 328 preamble symbols, counted as above with six extra blocks
+  for six wrong bins. At the lowest SNR they confirm within that count in
+  only 79.8% of packets, but at higher SNR the shorter preamble leaves fewer
+  symbols in which the SFD matcher can match falsely before the SFD.
 * The sixteen loop updates bring the residual frequency below 990 Hz in
   98.5% of packets whose estimate error is 8 kHz RMS, and in 95% at 11 kHz
   RMS, from a block-level simulation of the loop at the lowest SNR.
