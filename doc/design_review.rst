@@ -97,7 +97,7 @@ the last column names the test or run that covers it or says that none does.
      - At the lowest SNR a dwell of two blocks confirms in 40% of packets at 0.4 turn from the bin centre and 13% at half a bin, and a missed dwell returns only after a full sweep.
      - high
      - Bins of half a turn per block with twice as many positions (``BIN_COUNT`` widened to four bits), and a confirmation factor ``CONF_FACTOR`` of its own, tested only at the lags within ``LAG_TOL`` of the candidate. The 40 ppm search uses 7.0 at ``LAG_TOL`` 0, and its preamble limit is 408 symbols.
-     - Monte Carlo of the detection, confirmation and sweep rules at the lowest SNR: confirmation within the preamble limit in 97.6% of packets (93.4% with the offset in the last bin), first visit 92.7% averaged over the bin, 1.5 false confirmations in 10,000 noise blocks. The 97% first-visit aim is not reached. On 38 tuning channels at 40 ppm the half-turn search had 30 packets within 0.3 ns against 34 for one-turn bins with the same factor, because its longer preamble gave the SFD matcher more chances to match falsely, so the accuracy runs use one-turn bins (328 symbols). The accuracy run at 40 ppm (``make accuracy ACC_ENGINE=model ACC_PPM_MAX=40``) measures the ranging figure
+     - Monte Carlo of the detection, confirmation and sweep rules at the lowest SNR: confirmation within the preamble limit in 97.6% of packets (93.4% with the offset in the last bin), first visit 92.7% averaged over the bin, 1.5 false confirmations in 10,000 noise blocks. The 97% first-visit aim is not reached. On 47 tuning channels at 40 ppm the half-turn search had 37 packets within 0.3 ns against 41 for one-turn bins with the same factor, because its longer preamble gave the SFD matcher more chances to match falsely, so the accuracy runs use one-turn bins (328 symbols). The accuracy run at 40 ppm (``make accuracy ACC_ENGINE=model ACC_PPM_MAX=40``) measures the ranging figure
    * - 17
      - A strong preamble 1.55 turns from bin 0 confirms there, and the turn clamp of ±1 leaves the NCO one turn per block off, so nothing qualifies and every retry fails the same way.
      - high
