@@ -529,43 +529,42 @@ combinations read zero.
 Limits
 ------
 
-* Preamble length against offset. At 40 ppm on channel 9 and ``B = 4,064``
-  the search uses bins of half a turn per block (``BIN_STEP`` 1,032) and
-  needs eleven of them (``BIN_COUNT`` 10), with ``CONF_FACTOR`` 0x70 and
-  ``LAG_TOL`` 0. With the offset in the last bin and no false detection,
-  blocks 0 to 19 sweep ten bins, block 21 confirms block 20, blocks 22 and 23
-  are held, the estimate acts from block 24, which becomes the qualification
-  reference, and the sixteen loop updates of blocks 25 to 40 are applied by
-  the start of block 42. A false detection holds its bin one block, and the
-  held block can detect again, so the extra blocks of ten wrong bins at a
-  detection rate of 0.3 per block reach 8 at their 95th percentile. With one
-  block for the preamble start within block 0 and those eight, a packet
-  needs 51 blocks, 408 preamble symbols, ahead of the SFD. With ``BIN_COUNT`` 0 and
-  ``NCO_START`` within half a turn per block (1,032) of the offset, block 1
-  confirms and the loop is done by block 22, so 184 preamble symbols
-  suffice.
-* Confirmation is a probability at the lowest SNR of the requirements (a
-  block peak about 12 dB above the off-peak mean). A Monte Carlo of the
-  detection, confirmation and sweep rules with the settings above, over
-  offsets uniform within 40 ppm, confirms at the preamble lag by block 29,
-  the latest that the count above allows, in 97.6% of packets, and in 93.4%
-  of those with the offset in the last bin. A bin confirms at its first
-  visit in 92.7% of packets averaged over its width, 95.4% at its centre and
-  85.7% at its edge, and an offset near an edge also has the neighbouring
-  bin. The simulation keeps the path on one lag, while at 40 ppm it moves
-  0.33 sample per block before confirmation, which lowers the power at the
-  candidate lag in the next block. A packet that is not
-  confirmed in its first sweep comes back only after a full sweep of 22
-  blocks, past the preamble. Bins of one turn per block (``BIN_STEP``
-  2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` equal to ``DET_FACTOR``
-  confirm by block 17 in only 73% of packets at this SNR. False
-  confirmations on noise occur about 1.5 times in 10,000 blocks.
+* Preamble length against offset. At 40 ppm on channel 9 and ``B = 4,064`` the
+  search uses bins of half a turn per block (``BIN_STEP`` 1,032) and needs
+  eleven of them (``BIN_COUNT`` 10), with ``CONF_FACTOR`` 0x70 and ``LAG_TOL``
+  0. With the offset in the last bin and no false detection, blocks 0 to 19
+  sweep ten bins, block 21 confirms block 20, blocks 22 and 23 are held, the
+  estimate acts from block 24, which becomes the qualification reference, and
+  the sixteen loop updates of blocks 25 to 40 are applied by the start of
+  block 42. A false detection holds its bin one block, and the held block can
+  detect again, so the extra blocks of ten wrong bins at a detection rate of
+  0.3 per block reach 8 at their 95th percentile. With one block for the
+  preamble start within block 0 and those eight, a packet needs 51 blocks, 408
+  preamble symbols, ahead of the SFD. With ``BIN_COUNT`` 0 and ``NCO_START``
+  within half a turn per block (1,032) of the offset, block 1 confirms and the
+  loop is done by block 22, so 184 preamble symbols suffice.
+* Confirmation is a probability at the lowest SNR of the requirements (a block
+  peak about 12 dB above the off-peak mean). A Monte Carlo of the detection,
+  confirmation and sweep rules with the settings above, over offsets uniform
+  within 40 ppm, confirms at the preamble lag by block 29, the latest that the
+  count above allows, in 97.6% of packets, and in 93.4% of those with the
+  offset in the last bin. A bin confirms at its first visit in 92.7% of
+  packets averaged over its width, 95.4% at its centre and 85.7% at its edge,
+  and an offset near an edge also has the neighbouring bin. The simulation
+  keeps the path on one lag, while at 40 ppm it moves 0.33 sample per block
+  before confirmation, which lowers the power at the candidate lag in the next
+  block. A packet that is not confirmed in its first sweep comes back only
+  after a full sweep of 22 blocks, past the preamble. Bins of one turn per
+  block (``BIN_STEP`` 2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` equal to
+  ``DET_FACTOR`` confirm by block 19, the count with six extra blocks, in only
+  75% of packets at this SNR. False confirmations on noise occur about 1.5
+  times in 10,000 blocks.
 * Bins of one turn at 40 ppm. Seven bins of one turn per block (``BIN_STEP``
-  2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` 0x70 and ``LAG_TOL`` 0 need
-  41 blocks, 328 preamble symbols, counted as above with six extra blocks
-  for six wrong bins. At the lowest SNR they confirm within that count in
-  only 79.8% of packets, but at higher SNR the shorter preamble leaves fewer
-  symbols in which the SFD matcher can match falsely before the SFD.
+  2,064, ``BIN_COUNT`` 6) with ``CONF_FACTOR`` 0x70 and ``LAG_TOL`` 0 need 41
+  blocks, 328 preamble symbols, counted as above with six extra blocks for six
+  wrong bins. At the lowest SNR they confirm within that count in only 79.8%
+  of packets, but at higher SNR the shorter preamble leaves fewer symbols in
+  which the SFD matcher can match falsely before the SFD.
 * The sixteen loop updates bring the residual frequency below 990 Hz in
   98.5% of packets whose estimate error is 8 kHz RMS, and in 95% at 11 kHz
   RMS, from a block-level simulation of the loop at the lowest SNR.
