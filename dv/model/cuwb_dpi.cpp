@@ -135,7 +135,7 @@ long long cuwb_model_trace(int kind, int index, int field) {
     case CUWB_TRACE_PASS:
       return m.sfd.pass_blocks[index];
     case CUWB_TRACE_PRE_FP:
-      return field == 0 ? m.fp.pre_results[index].first : m.fp.pre_results[index].second;
+      return field == 0 ? m.fp.pre_results[index].first : (field == 1 ? m.fp.pre_results[index].second : m.fp.pre_ends[index]);
     case CUWB_TRACE_FREEZE: {
       const long long values[] = {m.fp.freeze_cycle, m.fp.frozen, m.fp.frozen_found};
       return field >= 0 && field < 3 ? values[field] : 0;

@@ -95,7 +95,7 @@ long long cuwb_model_fp_result(int field);
                                // 11 candidate window lag or -1, 12 candidate test
 #define CUWB_TRACE_SYMBOL 3    // index symbol: 0 number, 1 start, 2 re, 3 im, 4 cycle, 5 match, 6 lhs, 7 rhs
 #define CUWB_TRACE_PASS 4      // index pass: 0 block
-#define CUWB_TRACE_PRE_FP 5    // index preamble evaluation: 0 cycle of the last tap, 1 tap or -1 for none
+#define CUWB_TRACE_PRE_FP 5    // index preamble evaluation: 0 cycle of the last tap, 1 tap or -1 for none, 2 block end sample
 #define CUWB_TRACE_FREEZE 6    // index 0 if frozen: 0 freeze cycle, 1 tap F, 2 F from a pass result
 #define CUWB_TRACE_PULSE 7     // index consumed pulse: 0 cycle, 1 segment, 2 pulse, 3 due chip, 4 delivered
 #define CUWB_TRACE_SEGMENT 8   // index segment pass: 0 segment, 1 ready cycle, 2 phase, 3 product re, 4 product im,

@@ -54,6 +54,7 @@ void FirstPath::arm(const Config& config) {
   frozen_found = false;
   freeze_cycle = -1;
   pre_results.clear();
+  pre_ends.clear();
   last_sts_eval = FpEval();
   kept_.clear();
   incoming_cycle_ = -1;
@@ -273,6 +274,7 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
       if (!sts_) {
         int result = eval.no_fp ? -1 : eval.span_base + eval.fp_index;
         pre_results.emplace_back(t, result);
+        pre_ends.push_back(pass_end_);
         if (!eval.no_fp) {
           incoming_cycle_ = t + 37;
           incoming_ = {result, pass_end_};

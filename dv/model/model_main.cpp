@@ -92,8 +92,9 @@ void print_trace(const Model& m, bool full) {
 
   std::printf("\n# preamble passes and first paths\n");
   for (int64_t block : m.sfd.pass_blocks) std::printf("pass block %lld\n", (long long)block);
-  for (const auto& entry : m.fp.pre_results)
-    std::printf("pre_fp last_tap_cycle %lld tap %d\n", (long long)entry.first, entry.second);
+  for (size_t i = 0; i < m.fp.pre_results.size(); ++i)
+    std::printf("pre_fp last_tap_cycle %lld tap %d block_end %lld\n", (long long)m.fp.pre_results[i].first,
+                m.fp.pre_results[i].second, (long long)m.fp.pre_ends[i]);
   if (m.fp.frozen_valid)
     std::printf("frozen cycle %lld tap %d from a pass %d\n", (long long)m.fp.freeze_cycle, m.fp.frozen,
                 m.fp.frozen_found);

@@ -460,6 +460,7 @@ class FirstPath {
   bool frozen_found = false;
   int64_t freeze_cycle = -1;
   std::vector<std::pair<int64_t, int>> pre_results;
+  std::vector<int64_t> pre_ends;
   FpEval last_sts_eval;
 
  private:

@@ -556,6 +556,7 @@ package tb_fp_pkg;
             fp_res_t cleared = vif.res;
             cleared.idle = 1'b0;
             cleared.pre_fp = '0;
+            cleared.pre_none = 1'b0;
             sb.check(cleared == '0, "result fields not cleared after arm");
           end
           sb.check(vif.res.done == (t == done_at), $sformatf("done %0d at %0d", vif.res.done, done_at));
@@ -789,7 +790,8 @@ module tb_fp;
 
       // a second block reaches into the SFD, so F comes from the first
       2, 3: begin
-        plan.mark_blk_start(plan.now() + 20);
+        plan.idle(PRE_DONE + 2);
+        plan.mark_blk_start(plan.now());
         add_pre_pass(plan, cfg, 5);
         last = plan.now() - 1;
         plan.mark_match(last + PRE_READY + 10, 1, int'(second_end + sfd - (variant == 2 ? 1 : 0)));
