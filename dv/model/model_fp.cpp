@@ -64,7 +64,6 @@ void FirstPath::arm(const Config& config) {
   block_starts_ = 0;
   confirm_lag_ = 0;
   matched_ = false;
-  slip_taken_ = false;
   slip_ = 0;
   done_cycle_ = -1;
   result_ = FpResult();
@@ -296,12 +295,9 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
   }
 
   // freeze from the latest pass whose block ends before the SFD
-  if (sfd_evt.match && !slip_taken_) {
-    slip_taken_ = true;
-    slip_ = slip;
-  }
   if (sfd_evt.match && !matched_) {
     matched_ = true;
+    slip_ = slip;
     int64_t sfd_start = int64_t(sfd_evt.rmarker) - int64_t(cfg_.sfd_len) * cfg_.sym_smp();
     frozen_found = false;
     for (auto it = kept_.rbegin(); it != kept_.rend(); ++it) {

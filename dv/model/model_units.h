@@ -483,7 +483,6 @@ class FirstPath {
   int64_t block_starts_ = 0;
   int confirm_lag_ = 0;
   bool matched_ = false;
-  bool slip_taken_ = false;
   int slip_ = 0;
   int64_t done_cycle_ = -1;
   FpResult result_;

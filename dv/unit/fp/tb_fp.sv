@@ -299,7 +299,6 @@ package tb_fp_pkg;
     bit frozen_found;
     int frozen_tap;
     int slip_latched;
-    bit slip_taken;
     bit in_pass;
     bit sts_seen;
     int frozen_at;
@@ -339,7 +338,6 @@ package tb_fp_pkg;
       frozen = 1'b0;
       frozen_found = 1'b0;
       slip_latched = 0;
-      slip_taken = 1'b0;
       in_pass = 1'b0;
       sts_seen = 1'b0;
       busy_from = -1;
@@ -477,11 +475,6 @@ package tb_fp_pkg;
             pass_epoch = epoch;
           end
         end
-        if (plan.match[t] && !slip_taken && !plan.abort[t]) begin
-          slip_latched = plan.slip[t];
-          slip_taken = 1'b1;
-        end
-
         // model, tap by tap
         if (b.valid && !plan.abort[t] && (b.first || in_pass)) begin
           if (b.first) begin
@@ -530,6 +523,7 @@ package tb_fp_pkg;
         if (plan.match[t] && !matched && !plan.abort[t]) begin
           longint sfd_start = longint'(plan.rmarker[t]) - longint'(cfg.sfd_len) * cfg.sym_smp();
           matched = 1'b1;
+          slip_latched = plan.slip[t];
           frozen = 1'b1;
           frozen_at = t + 1;
           frozen_found = 1'b0;
