@@ -55,15 +55,24 @@ void Sfd::arm(const Config& config, const ChipRecord* record) {
 
 bool Sfd::decide(int j, SymbolTrace& trace) {
   int k = cfg_.sfd_len;
-  Cplx corr, window, total;
+  Cplx plus, minus, window, total;
   uint64_t mag_sum = 0;
+  int64_t n_plus = 0;
+  int64_t n_minus = 0;
   for (int i = 0; i < k; ++i) {
+    int s = tern_value(cfg_.sfd_pat[i]);
+    n_plus += s > 0;
+    n_minus += s < 0;
     int index = j - k + 1 + i;
     if (index < 1) continue;
     const Cplx& v = values_[index - 1];
-    int s = tern_value(cfg_.sfd_pat[i]);
-    corr.re += s * v.re;
-    corr.im += s * v.im;
+    if (s > 0) {
+      plus.re += v.re;
+      plus.im += v.im;
+    } else if (s < 0) {
+      minus.re -= v.re;
+      minus.im -= v.im;
+    }
     mag_sum += uint64_t(magnitude(v));
     window.re += v.re;
     window.im += v.im;
@@ -76,15 +85,22 @@ bool Sfd::decide(int j, SymbolTrace& trace) {
 
   int sc = std::max(0, bit_length(mag_sum) - 11);
   int64_t mag_scaled = int64_t(mag_sum >> sc);
-  Cplx corr_scaled{corr.re >> sc, corr.im >> sc};
+  Cplx plus_scaled{plus.re >> sc, plus.im >> sc};
+  Cplx minus_scaled{minus.re >> sc, minus.im >> sc};
   int sr = std::max(0, bit_length(uint64_t(ones(ref.re) | ones(ref.im))) - 11);
   Cplx r{ref.re >> sr, ref.im >> sr};
 
-  int64_t lhs = corr_scaled.re * r.re + corr_scaled.im * r.im;
+  // correlation test, then each pattern class against its share
+  int64_t lhs_plus = plus_scaled.re * r.re + plus_scaled.im * r.im;
+  int64_t lhs_minus = minus_scaled.re * r.re + minus_scaled.im * r.im;
+  int64_t lhs = lhs_plus + lhs_minus;
   int64_t rhs = int64_t(cfg_.sfd_thr) * mag_scaled * magnitude(r);
+  int64_t n = n_plus + n_minus;
+  bool plus_ok = n_plus == 0 || 1024 * n * lhs_plus > 3 * n_plus * rhs;
+  bool minus_ok = n_minus == 0 || 1024 * n * lhs_minus > 3 * n_minus * rhs;
   trace.lhs = lhs;
   trace.rhs = rhs;
-  return 256 * lhs > rhs;
+  return 256 * lhs > rhs && plus_ok && minus_ok;
 }
 
 void Sfd::despread(int64_t t, uint32_t chip) {
