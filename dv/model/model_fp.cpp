@@ -54,6 +54,7 @@ void FirstPath::arm(const Config& config) {
   frozen_found = false;
   freeze_cycle = -1;
   pre_results.clear();
+  pre_ends.clear();
   last_sts_eval = FpEval();
   kept_.clear();
   incoming_cycle_ = -1;
@@ -63,7 +64,6 @@ void FirstPath::arm(const Config& config) {
   block_starts_ = 0;
   confirm_lag_ = 0;
   matched_ = false;
-  slip_taken_ = false;
   slip_ = 0;
   done_cycle_ = -1;
   result_ = FpResult();
@@ -273,6 +273,7 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
       if (!sts_) {
         int result = eval.no_fp ? -1 : eval.span_base + eval.fp_index;
         pre_results.emplace_back(t, result);
+        pre_ends.push_back(pass_end_);
         if (!eval.no_fp) {
           incoming_cycle_ = t + 37;
           incoming_ = {result, pass_end_};
@@ -294,12 +295,9 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
   }
 
   // freeze from the latest pass whose block ends before the SFD
-  if (sfd_evt.match && !slip_taken_) {
-    slip_taken_ = true;
-    slip_ = slip;
-  }
   if (sfd_evt.match && !matched_) {
     matched_ = true;
+    slip_ = slip;
     int64_t sfd_start = int64_t(sfd_evt.rmarker) - int64_t(cfg_.sfd_len) * cfg_.sym_smp();
     frozen_found = false;
     for (auto it = kept_.rbegin(); it != kept_.rend(); ++it) {

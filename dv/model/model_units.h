@@ -460,6 +460,7 @@ class FirstPath {
   bool frozen_found = false;
   int64_t freeze_cycle = -1;
   std::vector<std::pair<int64_t, int>> pre_results;
+  std::vector<int64_t> pre_ends;
   FpEval last_sts_eval;
 
  private:
@@ -482,7 +483,6 @@ class FirstPath {
   int64_t block_starts_ = 0;
   int confirm_lag_ = 0;
   bool matched_ = false;
-  bool slip_taken_ = false;
   int slip_ = 0;
   int64_t done_cycle_ = -1;
   FpResult result_;

@@ -299,7 +299,6 @@ package tb_fp_pkg;
     bit frozen_found;
     int frozen_tap;
     int slip_latched;
-    bit slip_taken;
     bit in_pass;
     bit sts_seen;
     int frozen_at;
@@ -339,7 +338,6 @@ package tb_fp_pkg;
       frozen = 1'b0;
       frozen_found = 1'b0;
       slip_latched = 0;
-      slip_taken = 1'b0;
       in_pass = 1'b0;
       sts_seen = 1'b0;
       busy_from = -1;
@@ -477,11 +475,6 @@ package tb_fp_pkg;
             pass_epoch = epoch;
           end
         end
-        if (plan.match[t] && !slip_taken && !plan.abort[t]) begin
-          slip_latched = plan.slip[t];
-          slip_taken = 1'b1;
-        end
-
         // model, tap by tap
         if (b.valid && !plan.abort[t] && (b.first || in_pass)) begin
           if (b.first) begin
@@ -530,6 +523,7 @@ package tb_fp_pkg;
         if (plan.match[t] && !matched && !plan.abort[t]) begin
           longint sfd_start = longint'(plan.rmarker[t]) - longint'(cfg.sfd_len) * cfg.sym_smp();
           matched = 1'b1;
+          slip_latched = plan.slip[t];
           frozen = 1'b1;
           frozen_at = t + 1;
           frozen_found = 1'b0;
@@ -556,6 +550,7 @@ package tb_fp_pkg;
             fp_res_t cleared = vif.res;
             cleared.idle = 1'b0;
             cleared.pre_fp = '0;
+            cleared.pre_none = 1'b0;
             sb.check(cleared == '0, "result fields not cleared after arm");
           end
           sb.check(vif.res.done == (t == done_at), $sformatf("done %0d at %0d", vif.res.done, done_at));
@@ -789,7 +784,8 @@ module tb_fp;
 
       // a second block reaches into the SFD, so F comes from the first
       2, 3: begin
-        plan.mark_blk_start(plan.now() + 20);
+        plan.idle(PRE_DONE + 2);
+        plan.mark_blk_start(plan.now());
         add_pre_pass(plan, cfg, 5);
         last = plan.now() - 1;
         plan.mark_match(last + PRE_READY + 10, 1, int'(second_end + sfd - (variant == 2 ? 1 : 0)));
