@@ -336,9 +336,10 @@ Timestamp
       ft     = floor((frac_rmarker + 2) / 4) - floor((frac_sum + 128*U) / (256*U))
       U      = (SEG_COUNT_M1 + 1) * SEG_LEN
 
-   ``W0`` is ``i_feed_evt.win_base``. ``slip`` is ``i_fe_evt.slip`` in the
-   cycle of the first ``i_sfd_evt.match`` after ``arm`` (zero without a
-   match), which converts the aligned index at the RMARKER to the ADC index.
+   ``W0`` is ``i_feed_evt.win_base``. ``slip`` is ``i_fe_evt.slip`` in
+   cycle ``M`` of the preamble result, the latest such cycle if an ``abort``
+   came between two matches, and zero without a match since ``arm``. It
+   converts the aligned index at the RMARKER to the ADC index.
    ``frac_sum`` and ``frac_rmarker`` are taken from ``i_feed_evt``, which
    holds them from before the first STS tap. ``ft`` is the aligner
    fraction at the RMARKER minus the mean fraction over the ``64*U`` STS
