@@ -164,35 +164,62 @@ with ``a`` the larger and ``b`` the smaller of ``|z.re|`` and ``|z.im|``, is
 
    mag(z) = max(a, a - (a >> 3) + (b >> 1))
 
-It lies within about 3% of ``|z|``. The decision for symbol ``j`` is computed
-as follows.
+It lies within about 3% of ``|z|``. The positive elements and the negative
+elements of the pattern form two classes, with ``n_p`` and ``n_n`` the number
+of +1 and -1 elements among ``s[0]`` to ``s[K-1]`` and ``n = n_p + n_n``.
+The decision for symbol ``j`` is computed as follows.
 
-#. Exact window sums are ``C = sum of s[i] * v_{j-K+1+i}`` (complex, 23 bits),
-   ``M = sum of mag(v)`` over the window (unsigned, 23 bits) and ``W`` the
-   complex sum of the window symbols.
+#. Exact window sums are ``A = sum of v_{j-K+1+i}`` over the positions with
+   ``s[i] = +1`` and ``B = -sum of v_{j-K+1+i}`` over the positions with
+   ``s[i] = -1`` (complex, 23 bits), ``M = sum of mag(v)`` over the window
+   (unsigned, 23 bits) and ``W`` the complex sum of the window symbols.
 #. The phase reference is ``R = T - W`` with ``T`` the sum of ``v_1`` to ``v_j``
    (29 bits per part). ``R`` is the sum of all symbols before the window,
    which holds only preamble symbols when the window is aligned with the SFD.
    It is zero while ``j <= K``.
-#. For the scaling of ``C`` and ``M``, with ``nM`` the bit length of ``M`` (0 for
-   zero), ``sc = max(0, nM - 11)``, ``M' = M >> sc`` and ``C' = C >>> sc``
-   per part. ``M'`` is at most 2,047 and ``C'`` lies in -2,048 to 2,047.
+#. For the scaling of ``A``, ``B`` and ``M``, with ``nM`` the bit length of
+   ``M`` (0 for zero), ``sc = max(0, nM - 11)``, ``M' = M >> sc``,
+   ``A' = A >>> sc`` and ``B' = B >>> sc`` per part. ``M'`` is at most 2,047
+   and ``A'`` and ``B'`` lie in -2,048 to 2,047.
 #. For the scaling of ``R``, ``u = ones(R.re) | ones(R.im)`` with
    ``ones(x) = x`` for ``x >= 0`` and ``-x - 1`` otherwise, ``nR`` the bit
    length of ``u``, ``sr = max(0, nR - 11)`` and ``r = R >>> sr`` per part,
    in -2,048 to 2,047.
-#. ``lhs = C'.re * r.re + C'.im * r.im`` (25 bits, signed) and
+#. ``lhs_p = A'.re * r.re + A'.im * r.im`` and
+   ``lhs_n = B'.re * r.re + B'.im * r.im`` (25 bits, signed),
+   ``lhs = lhs_p + lhs_n`` (26 bits, signed) and
    ``rhs = SFD_THR * M' * mag(r)`` (31 bits, unsigned).
-#. The window matches when ``256 * lhs > rhs``.
+#. The positive class passes when ``n_p = 0`` or
+   ``1024 * n * lhs_p > 3 * n_p * rhs``, and the negative class when
+   ``n_n = 0`` or ``1024 * n * lhs_n > 3 * n_n * rhs``.
+#. The window matches when ``256 * lhs > rhs`` and both classes pass.
 
-The test is therefore ``Re(C * conj(R)) / (M * |R|) > SFD_THR / 256`` with
-the magnitudes replaced by ``mag`` and the stated truncations. A zero pattern
-element takes no part in ``C``, but its symbol counts in ``M``, so preamble
-energy in a zero position lowers the score. With ``R`` or ``M`` zero the
-window never matches. An aligned window without noise scores between about
-0.98 and 1.06. The first window over the threshold matches, so for a pattern
-whose elements repeat, ``SFD_THR`` must lie above the score of the windows
-one or two symbols early. The 64-symbol pattern that repeats each element of
+The first condition is the correlation test
+``Re((A + B) * conj(R)) / (M * |R|) > SFD_THR / 256`` with the magnitudes
+replaced by ``mag`` and the stated truncations. The class conditions require
+each class to carry at least three quarters of its share of the threshold,
+``Re(A * conj(R)) / (M * |R|) > (3/4) * (n_p / n) * SFD_THR / 256`` and
+likewise for ``B``. A zero pattern element takes no part in ``A`` or ``B``,
+but its symbol counts in ``M``, so preamble energy in a zero position lowers
+every score. With ``R`` or ``M`` zero, or without a nonzero pattern element,
+the window never matches. An aligned window without noise scores between
+about 0.98 and 1.06 in the correlation test and in each class.
+
+The class conditions are needed because the despread preamble is not constant
+under a clock offset. The sample aligner corrects the drift in steps of one
+sample, so the despread value at the grid lag fades as the timing drifts off
+the strongest path and jumps back at each slip. With 1,016-sample symbols at
+40 ppm this repeats about every 25 symbols, and in multipath the magnitude can
+swing by 3 to 1 or more. A window that holds faded symbols in its first
+positions and recovered ones in its last positions passes the correlation
+test for a pattern whose +1 elements lie late. Its -1 positions hold weak
+symbols that are mostly in phase with ``R``, so the negative class fails. The
+factor of three quarters leaves room for a class whose symbols fade within the
+SFD itself.
+
+The first window over the threshold matches, so for a pattern whose
+elements repeat, ``SFD_THR`` must lie above the score of the windows one or
+two symbols early. The 64-symbol pattern that repeats each element of
 ``0 +1 0 -1 +1 0 0 -1`` eight times, for example, scores 0.84 one symbol
 early (up to 0.90 after the magnitude error) and needs a threshold of about
 0.94 (240).
