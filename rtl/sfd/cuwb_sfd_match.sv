@@ -22,9 +22,9 @@ module cuwb_sfd_match
   localparam int NORM_W = 12;
   localparam int PROD_W = 2 * NORM_W;
   localparam int LHS_W = PROD_W + 1;
-  localparam int SCALE_W = 2 * NORM_W - 1;
+  localparam int CNT_W = SFD_LEN_W;
   localparam int RHS_W = 31;
-  localparam int CMP_W = LHS_W + 9;
+  localparam int CMP_W = LHS_W + CNT_W + 2;
   localparam int COUNT_W = SFD_TO_W + 1;
   localparam int SLOT_W = $clog2(SFD_MAX);
   localparam int STEP_W = SLOT_W - 1;
@@ -145,6 +145,7 @@ module cuwb_sfd_match
   logic p1_v_r;
   logic p1_last_r;
   logic [1:0] p1_incl_r;
+  logic [1:0] p1_in_len_r;
   logic [1:0][SLOT_W-1:0] p1_depth_r;
   logic [1:0][SLOT_W-1:0] p1_slot_r;
 
@@ -161,6 +162,7 @@ module cuwb_sfd_match
       slot  = {1'b0, step_r, k[0]};
       depth = i_sfd_len - 1'b1 - slot;
       p1_incl_r[k]  <= (slot < i_sfd_len) && (COUNT_W'(depth) < count_r);
+      p1_in_len_r[k] <= (slot < i_sfd_len);
       p1_depth_r[k] <= depth[SLOT_W-1:0];
       p1_slot_r[k]  <= slot[SLOT_W-1:0];
     end
@@ -171,6 +173,7 @@ module cuwb_sfd_match
   logic p2_last_r;
   symv_cplx_t [1:0] p2_val_r;
   tern_t [1:0] p2_pat_r;
+  tern_t [1:0] p2_class_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -182,13 +185,17 @@ module cuwb_sfd_match
     for (int k = 0; k < 2; k++) begin
       p2_val_r[k] <= p1_incl_r[k] ? hist_r[p1_depth_r[k]] : '0;
       p2_pat_r[k] <= p1_incl_r[k] ? i_sfd_pat[p1_slot_r[k]] : TERN_ZERO;
+      p2_class_r[k] <= p1_in_len_r[k] ? i_sfd_pat[p1_slot_r[k]] : TERN_ZERO;
     end
   end
 
-  // pattern sign and magnitudes
+  // class split and magnitudes
   logic p3_v_r;
   logic p3_last_r;
-  symv_cplx_t [1:0] p3_corr_r;
+  symv_cplx_t [1:0] p3_plus_r;
+  symv_cplx_t [1:0] p3_minus_r;
+  logic [1:0] p3_is_plus_r;
+  logic [1:0] p3_is_minus_r;
   symv_cplx_t [1:0] p3_val_r;
   logic [1:0][SYMV_W-1:0] p3_abs_re_r;
   logic [1:0][SYMV_W-1:0] p3_abs_im_r;
@@ -201,14 +208,15 @@ module cuwb_sfd_match
     end
     p3_last_r <= p2_last_r;
     for (int k = 0; k < 2; k++) begin
-      case (p2_pat_r[k])
-        TERN_PLUS: p3_corr_r[k] <= p2_val_r[k];
-        TERN_MINUS: begin
-          p3_corr_r[k].re <= -p2_val_r[k].re;
-          p3_corr_r[k].im <= -p2_val_r[k].im;
-        end
-        default:   p3_corr_r[k] <= '0;
-      endcase
+      p3_plus_r[k] <= (p2_pat_r[k] == TERN_PLUS) ? p2_val_r[k] : '0;
+      if (p2_pat_r[k] == TERN_MINUS) begin
+        p3_minus_r[k].re <= -p2_val_r[k].re;
+        p3_minus_r[k].im <= -p2_val_r[k].im;
+      end else begin
+        p3_minus_r[k] <= '0;
+      end
+      p3_is_plus_r[k]  <= (p2_class_r[k] == TERN_PLUS);
+      p3_is_minus_r[k] <= (p2_class_r[k] == TERN_MINUS);
       p3_val_r[k]    <= p2_val_r[k];
       p3_abs_re_r[k] <= abs_value(p2_val_r[k].re);
       p3_abs_im_r[k] <= abs_value(p2_val_r[k].im);
@@ -218,8 +226,11 @@ module cuwb_sfd_match
   // pair sums and max, min
   logic p4_v_r;
   logic p4_last_r;
-  sum_cplx_t p4_corr_r;
+  sum_cplx_t p4_plus_r;
+  sum_cplx_t p4_minus_r;
   sum_cplx_t p4_val_r;
+  logic [1:0] p4_plus_cnt_r;
+  logic [1:0] p4_minus_cnt_r;
   logic [1:0][SYMV_W-1:0] p4_max_r;
   logic [1:0][SYMV_W-1:0] p4_min_r;
 
@@ -230,10 +241,14 @@ module cuwb_sfd_match
       p4_v_r <= p3_v_r;
     end
     p4_last_r    <= p3_last_r;
-    p4_corr_r.re <= SUM_W'(p3_corr_r[0].re) + SUM_W'(p3_corr_r[1].re);
-    p4_corr_r.im <= SUM_W'(p3_corr_r[0].im) + SUM_W'(p3_corr_r[1].im);
-    p4_val_r.re  <= SUM_W'(p3_val_r[0].re) + SUM_W'(p3_val_r[1].re);
-    p4_val_r.im  <= SUM_W'(p3_val_r[0].im) + SUM_W'(p3_val_r[1].im);
+    p4_plus_r.re   <= SUM_W'(p3_plus_r[0].re) + SUM_W'(p3_plus_r[1].re);
+    p4_plus_r.im   <= SUM_W'(p3_plus_r[0].im) + SUM_W'(p3_plus_r[1].im);
+    p4_minus_r.re  <= SUM_W'(p3_minus_r[0].re) + SUM_W'(p3_minus_r[1].re);
+    p4_minus_r.im  <= SUM_W'(p3_minus_r[0].im) + SUM_W'(p3_minus_r[1].im);
+    p4_plus_cnt_r  <= 2'(p3_is_plus_r[0]) + 2'(p3_is_plus_r[1]);
+    p4_minus_cnt_r <= 2'(p3_is_minus_r[0]) + 2'(p3_is_minus_r[1]);
+    p4_val_r.re    <= SUM_W'(p3_val_r[0].re) + SUM_W'(p3_val_r[1].re);
+    p4_val_r.im    <= SUM_W'(p3_val_r[0].im) + SUM_W'(p3_val_r[1].im);
     for (int k = 0; k < 2; k++) begin
       if (p3_abs_re_r[k] >= p3_abs_im_r[k]) begin
         p4_max_r[k] <= p3_abs_re_r[k];
@@ -245,20 +260,30 @@ module cuwb_sfd_match
     end
   end
 
-  // correlation and window sums
-  sum_cplx_t corr_r;
+  // class sums, class sizes and window sum
+  sum_cplx_t plus_r;
+  sum_cplx_t minus_r;
   sum_cplx_t wsum_r;
+  logic [CNT_W-1:0] plus_cnt_r;
+  logic [CNT_W-1:0] minus_cnt_r;
   logic [SUM_W-1:0] mag_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (i_sym.valid) begin
-      corr_r <= '0;
-      wsum_r <= '0;
+      plus_r      <= '0;
+      minus_r     <= '0;
+      wsum_r      <= '0;
+      plus_cnt_r  <= '0;
+      minus_cnt_r <= '0;
     end else if (p4_v_r) begin
-      corr_r.re <= corr_r.re + p4_corr_r.re;
-      corr_r.im <= corr_r.im + p4_corr_r.im;
-      wsum_r.re <= wsum_r.re + p4_val_r.re;
-      wsum_r.im <= wsum_r.im + p4_val_r.im;
+      plus_r.re   <= plus_r.re + p4_plus_r.re;
+      plus_r.im   <= plus_r.im + p4_plus_r.im;
+      minus_r.re  <= minus_r.re + p4_minus_r.re;
+      minus_r.im  <= minus_r.im + p4_minus_r.im;
+      wsum_r.re   <= wsum_r.re + p4_val_r.re;
+      wsum_r.im   <= wsum_r.im + p4_val_r.im;
+      plus_cnt_r  <= plus_cnt_r + CNT_W'(p4_plus_cnt_r);
+      minus_cnt_r <= minus_cnt_r + CNT_W'(p4_minus_cnt_r);
     end
   end
 
@@ -318,6 +343,15 @@ module cuwb_sfd_match
     end
   end
 
+  localparam int LHSN_W = LHS_W + CNT_W + 1;
+  localparam int TM_W = 8 + NORM_W - 1;
+  localparam int TM_LO_W = NORM_W;
+  localparam int RHS_LO_W = 15;
+  localparam int WEIGHT_W = CNT_W + 1;
+  localparam int RHSN_W = RHS_W + WEIGHT_W;
+  localparam int SUM_SHIFT = 8;
+  localparam int CLASS_SHIFT = 10;
+
   // reference, low half
   logic [TOT_LO_W:0] e2_ref_lo_re_r;
   logic [TOT_LO_W:0] e2_ref_lo_im_r;
@@ -326,24 +360,37 @@ module cuwb_sfd_match
   logic [SUM_W-TOT_LO_W-1:0] e2_wsum_hi_re_r;
   logic [SUM_W-TOT_LO_W-1:0] e2_wsum_hi_im_r;
   logic [SHIFT_W-1:0] e2_shift_r;
-  sum_cplx_t e2_corr_r;
+  sum_cplx_t e2_plus_r;
+  sum_cplx_t e2_minus_r;
   logic [SUM_W-1:0] e2_mag_r;
+  logic [CNT_W-1:0] e2_plus_cnt_r;
+  logic [CNT_W-1:0] e2_minus_cnt_r;
+  logic [CNT_W-1:0] e2_cnt_r;
+  logic [WEIGHT_W-1:0] e2_plus_weight_r;
+  logic [WEIGHT_W-1:0] e2_minus_weight_r;
 
   always_ff @(posedge i_clk) begin
-    e2_ref_lo_re_r  <= {1'b0, tot_lo_re_r} - {1'b0, wsum_r.re[TOT_LO_W-1:0]};
-    e2_ref_lo_im_r  <= {1'b0, tot_lo_im_r} - {1'b0, wsum_r.im[TOT_LO_W-1:0]};
-    e2_tot_hi_re_r  <= tot_hi_re_r;
-    e2_tot_hi_im_r  <= tot_hi_im_r;
-    e2_wsum_hi_re_r <= wsum_r.re[SUM_W-1:TOT_LO_W];
-    e2_wsum_hi_im_r <= wsum_r.im[SUM_W-1:TOT_LO_W];
-    e2_shift_r      <= norm_shift(TOT_W'(mag_sum_r));
-    e2_corr_r       <= corr_r;
-    e2_mag_r        <= mag_sum_r;
+    e2_ref_lo_re_r    <= {1'b0, tot_lo_re_r} - {1'b0, wsum_r.re[TOT_LO_W-1:0]};
+    e2_ref_lo_im_r    <= {1'b0, tot_lo_im_r} - {1'b0, wsum_r.im[TOT_LO_W-1:0]};
+    e2_tot_hi_re_r    <= tot_hi_re_r;
+    e2_tot_hi_im_r    <= tot_hi_im_r;
+    e2_wsum_hi_re_r   <= wsum_r.re[SUM_W-1:TOT_LO_W];
+    e2_wsum_hi_im_r   <= wsum_r.im[SUM_W-1:TOT_LO_W];
+    e2_shift_r        <= norm_shift(TOT_W'(mag_sum_r));
+    e2_plus_r         <= plus_r;
+    e2_minus_r        <= minus_r;
+    e2_mag_r          <= mag_sum_r;
+    e2_plus_cnt_r     <= plus_cnt_r;
+    e2_minus_cnt_r    <= minus_cnt_r;
+    e2_cnt_r          <= plus_cnt_r + minus_cnt_r;
+    e2_plus_weight_r  <= 3 * plus_cnt_r;
+    e2_minus_weight_r <= 3 * minus_cnt_r;
   end
 
   // reference, high half, and window scaling
   tot_cplx_t e3_ref_r;
-  norm_cplx_t e3_corr_r;
+  norm_cplx_t e3_plus_r;
+  norm_cplx_t e3_minus_r;
   logic [NORM_W-2:0] e3_mag_r;
 
   always_ff @(posedge i_clk) begin
@@ -355,16 +402,19 @@ module cuwb_sfd_match
       e2_tot_hi_im_r - TOT_HI_W'(signed'(e2_wsum_hi_im_r)) - TOT_HI_W'(e2_ref_lo_im_r[TOT_LO_W]),
       e2_ref_lo_im_r[TOT_LO_W-1:0]
     };
-    e3_corr_r.re <= NORM_W'(e2_corr_r.re >>> e2_shift_r);
-    e3_corr_r.im <= NORM_W'(e2_corr_r.im >>> e2_shift_r);
-    e3_mag_r <= (NORM_W - 1)'(e2_mag_r >> e2_shift_r);
+    e3_plus_r.re  <= NORM_W'(e2_plus_r.re >>> e2_shift_r);
+    e3_plus_r.im  <= NORM_W'(e2_plus_r.im >>> e2_shift_r);
+    e3_minus_r.re <= NORM_W'(e2_minus_r.re >>> e2_shift_r);
+    e3_minus_r.im <= NORM_W'(e2_minus_r.im >>> e2_shift_r);
+    e3_mag_r      <= (NORM_W - 1)'(e2_mag_r >> e2_shift_r);
   end
 
-  // reference scaling
+  // reference scaling, threshold times magnitude sum
   tot_cplx_t e4_ref_r;
   logic [SHIFT_W-1:0] e4_shift_r;
-  norm_cplx_t e4_corr_r;
-  logic [NORM_W-2:0] e4_mag_r;
+  norm_cplx_t e4_plus_r;
+  norm_cplx_t e4_minus_r;
+  logic [TM_W-1:0] e4_tm_r;
 
   always_ff @(posedge i_clk) begin
     logic [TOT_W-1:0] ones_re;
@@ -373,43 +423,52 @@ module cuwb_sfd_match
     ones_im = e3_ref_r.im ^ {TOT_W{e3_ref_r.im[TOT_W-1]}};
     e4_shift_r <= norm_shift(ones_re | ones_im);
     e4_ref_r   <= e3_ref_r;
-    e4_corr_r  <= e3_corr_r;
-    e4_mag_r   <= e3_mag_r;
+    e4_plus_r  <= e3_plus_r;
+    e4_minus_r <= e3_minus_r;
+    e4_tm_r    <= i_sfd_thr * e3_mag_r;
   end
 
   norm_cplx_t e5_ref_r;
-  norm_cplx_t e5_corr_r;
-  logic [NORM_W-2:0] e5_mag_r;
+  norm_cplx_t e5_plus_r;
+  norm_cplx_t e5_minus_r;
+  logic [TM_W-1:0] e5_tm_r;
 
   always_ff @(posedge i_clk) begin
     e5_ref_r.re <= NORM_W'(e4_ref_r.re >>> e4_shift_r);
     e5_ref_r.im <= NORM_W'(e4_ref_r.im >>> e4_shift_r);
-    e5_corr_r   <= e4_corr_r;
-    e5_mag_r    <= e4_mag_r;
+    e5_plus_r   <= e4_plus_r;
+    e5_minus_r  <= e4_minus_r;
+    e5_tm_r     <= e4_tm_r;
   end
 
-  // projection on the reference
-  logic signed [PROD_W-1:0] e6_prod_re_r;
-  logic signed [PROD_W-1:0] e6_prod_im_r;
+  // projections on the reference
+  logic signed [PROD_W-1:0] e6_plus_re_r;
+  logic signed [PROD_W-1:0] e6_plus_im_r;
+  logic signed [PROD_W-1:0] e6_minus_re_r;
+  logic signed [PROD_W-1:0] e6_minus_im_r;
   logic [NORM_W-1:0] e6_abs_re_r;
   logic [NORM_W-1:0] e6_abs_im_r;
-  logic [NORM_W-2:0] e6_mag_r;
+  logic [TM_W-1:0] e6_tm_r;
 
   always_ff @(posedge i_clk) begin
-    e6_prod_re_r <= e5_corr_r.re * e5_ref_r.re;
-    e6_prod_im_r <= e5_corr_r.im * e5_ref_r.im;
-    e6_abs_re_r  <= e5_ref_r.re[NORM_W-1] ? NORM_W'(-e5_ref_r.re) : NORM_W'(e5_ref_r.re);
-    e6_abs_im_r  <= e5_ref_r.im[NORM_W-1] ? NORM_W'(-e5_ref_r.im) : NORM_W'(e5_ref_r.im);
-    e6_mag_r     <= e5_mag_r;
+    e6_plus_re_r  <= e5_plus_r.re * e5_ref_r.re;
+    e6_plus_im_r  <= e5_plus_r.im * e5_ref_r.im;
+    e6_minus_re_r <= e5_minus_r.re * e5_ref_r.re;
+    e6_minus_im_r <= e5_minus_r.im * e5_ref_r.im;
+    e6_abs_re_r   <= e5_ref_r.re[NORM_W-1] ? NORM_W'(-e5_ref_r.re) : NORM_W'(e5_ref_r.re);
+    e6_abs_im_r   <= e5_ref_r.im[NORM_W-1] ? NORM_W'(-e5_ref_r.im) : NORM_W'(e5_ref_r.im);
+    e6_tm_r       <= e5_tm_r;
   end
 
-  logic signed [LHS_W-1:0] e7_lhs_r;
+  logic signed [LHS_W-1:0] e7_lhs_plus_r;
+  logic signed [LHS_W-1:0] e7_lhs_minus_r;
   logic [NORM_W-1:0] e7_max_r;
   logic [NORM_W-1:0] e7_min_r;
-  logic [NORM_W-2:0] e7_mag_r;
+  logic [TM_W-1:0] e7_tm_r;
 
   always_ff @(posedge i_clk) begin
-    e7_lhs_r <= LHS_W'(e6_prod_re_r) + LHS_W'(e6_prod_im_r);
+    e7_lhs_plus_r  <= LHS_W'(e6_plus_re_r) + LHS_W'(e6_plus_im_r);
+    e7_lhs_minus_r <= LHS_W'(e6_minus_re_r) + LHS_W'(e6_minus_im_r);
     if (e6_abs_re_r >= e6_abs_im_r) begin
       e7_max_r <= e6_abs_re_r;
       e7_min_r <= e6_abs_im_r;
@@ -417,83 +476,170 @@ module cuwb_sfd_match
       e7_max_r <= e6_abs_im_r;
       e7_min_r <= e6_abs_re_r;
     end
-    e7_mag_r <= e6_mag_r;
+    e7_tm_r <= e6_tm_r;
   end
 
-  logic signed [LHS_W-1:0] e8_lhs_r;
+  // projections times the number of nonzero elements, in halves
+  // the class sizes are read from stage 2 here and below, because they only change in the next
+  // pass, which starts after the decision
+  localparam int HI_W = LHS_W - NORM_W;
+
+  logic signed [HI_W+CNT_W:0] e8_plus_hi_r;
+  logic [NORM_W+CNT_W-1:0] e8_plus_lo_r;
+  logic signed [HI_W+CNT_W:0] e8_minus_hi_r;
+  logic [NORM_W+CNT_W-1:0] e8_minus_lo_r;
+  logic [NORM_W:0] e8_lhs_lo_r;
+  logic signed [HI_W-1:0] e8_plus_top_r;
+  logic signed [HI_W-1:0] e8_minus_top_r;
   logic [NORM_W-1:0] e8_max_r;
-  logic [NORM_W-1:0] e8_scaled_r;
-  logic [NORM_W-1:0] e8_half_r;
-  logic [NORM_W-2:0] e8_mag_r;
+  logic [NORM_W:0] e8_blend_r;
+  logic [TM_W-1:0] e8_tm_r;
 
   always_ff @(posedge i_clk) begin
-    e8_lhs_r    <= e7_lhs_r;
-    e8_max_r    <= e7_max_r;
-    e8_scaled_r <= e7_max_r - (e7_max_r >> 3);
-    e8_half_r   <= e7_min_r >> 1;
-    e8_mag_r    <= e7_mag_r;
+    logic signed [CNT_W:0] count;
+    count = signed'({1'b0, e2_cnt_r});
+    e8_plus_hi_r  <= signed'(e7_lhs_plus_r[LHS_W-1:NORM_W]) * count;
+    e8_plus_lo_r  <= e7_lhs_plus_r[NORM_W-1:0] * e2_cnt_r;
+    e8_minus_hi_r <= signed'(e7_lhs_minus_r[LHS_W-1:NORM_W]) * count;
+    e8_minus_lo_r <= e7_lhs_minus_r[NORM_W-1:0] * e2_cnt_r;
+    e8_lhs_lo_r    <= {1'b0, e7_lhs_plus_r[NORM_W-1:0]} + {1'b0, e7_lhs_minus_r[NORM_W-1:0]};
+    e8_plus_top_r  <= e7_lhs_plus_r[LHS_W-1:NORM_W];
+    e8_minus_top_r <= e7_lhs_minus_r[LHS_W-1:NORM_W];
+    e8_max_r       <= e7_max_r;
+    e8_blend_r     <= (NORM_W + 1)'(e7_max_r) - (NORM_W + 1)'(e7_max_r >> 3) + (NORM_W + 1)'(e7_min_r >> 1);
+    e8_tm_r        <= e7_tm_r;
   end
 
-  logic signed [LHS_W-1:0] e9_lhs_r;
-  logic [NORM_W-1:0] e9_max_r;
-  logic [NORM_W-1:0] e9_blend_r;
-  logic [NORM_W-2:0] e9_mag_r;
+  logic signed [LHSN_W-1:0] e9_lhs_plus_r;
+  logic signed [LHSN_W-1:0] e9_lhs_minus_r;
+  logic signed [LHS_W:0] e9_lhs_r;
+  logic [NORM_W-1:0] e9_ref_mag_r;
+  logic [TM_W-1:0] e9_tm_r;
 
   always_ff @(posedge i_clk) begin
-    e9_lhs_r   <= e8_lhs_r;
-    e9_max_r   <= e8_max_r;
-    e9_blend_r <= e8_scaled_r + e8_half_r;
-    e9_mag_r   <= e8_mag_r;
+    e9_lhs_plus_r <= {
+      e8_plus_hi_r + (HI_W + CNT_W + 1)'(e8_plus_lo_r[NORM_W+CNT_W-1:NORM_W]),
+      e8_plus_lo_r[NORM_W-1:0]
+    };
+    e9_lhs_minus_r <= {
+      e8_minus_hi_r + (HI_W + CNT_W + 1)'(e8_minus_lo_r[NORM_W+CNT_W-1:NORM_W]),
+      e8_minus_lo_r[NORM_W-1:0]
+    };
+    e9_lhs_r <= {
+      (HI_W + 1)'(e8_plus_top_r) + (HI_W + 1)'(e8_minus_top_r) + (HI_W + 1)'(e8_lhs_lo_r[NORM_W]),
+      e8_lhs_lo_r[NORM_W-1:0]
+    };
+    e9_ref_mag_r <= (e8_blend_r > (NORM_W + 1)'(e8_max_r)) ? NORM_W'(e8_blend_r) : e8_max_r;
+    e9_tm_r      <= e8_tm_r;
   end
 
-  logic signed [LHS_W-1:0] e10_lhs_r;
-  logic [NORM_W-1:0] e10_ref_mag_r;
-  logic [NORM_W-2:0] e10_mag_r;
+  // threshold product, in halves
+  logic signed [LHSN_W-1:0] e10_lhs_plus_r;
+  logic signed [LHSN_W-1:0] e10_lhs_minus_r;
+  logic signed [LHS_W:0] e10_lhs_r;
+  logic [TM_W-TM_LO_W+NORM_W-1:0] e10_rhs_hi_r;
+  logic [TM_LO_W+NORM_W-1:0] e10_rhs_lo_r;
 
   always_ff @(posedge i_clk) begin
-    e10_lhs_r     <= e9_lhs_r;
-    e10_ref_mag_r <= (e9_blend_r > e9_max_r) ? e9_blend_r : e9_max_r;
-    e10_mag_r     <= e9_mag_r;
+    e10_lhs_plus_r  <= e9_lhs_plus_r;
+    e10_lhs_minus_r <= e9_lhs_minus_r;
+    e10_lhs_r       <= e9_lhs_r;
+    e10_rhs_hi_r    <= e9_tm_r[TM_W-1:TM_LO_W] * e9_ref_mag_r;
+    e10_rhs_lo_r    <= e9_tm_r[TM_LO_W-1:0] * e9_ref_mag_r;
   end
 
-  // threshold product
-  logic signed [LHS_W-1:0] e11_lhs_r;
-  logic [SCALE_W-1:0] e11_norm_r;
+  logic signed [LHSN_W-1:0] e11_lhs_plus_r;
+  logic signed [LHSN_W-1:0] e11_lhs_minus_r;
+  logic signed [LHS_W:0] e11_lhs_r;
+  logic [RHS_W-1:0] e11_rhs_r;
+  logic [RHS_W:0] rhs_full;
+
+  assign rhs_full = {
+    (RHS_W - TM_LO_W + 1)'(e10_rhs_hi_r) + (RHS_W - TM_LO_W + 1)'(e10_rhs_lo_r[TM_LO_W+NORM_W-1:TM_LO_W]),
+    e10_rhs_lo_r[TM_LO_W-1:0]
+  };
 
   always_ff @(posedge i_clk) begin
-    e11_lhs_r  <= e10_lhs_r;
-    e11_norm_r <= e10_mag_r * e10_ref_mag_r;
+    e11_lhs_plus_r  <= e10_lhs_plus_r;
+    e11_lhs_minus_r <= e10_lhs_minus_r;
+    e11_lhs_r       <= e10_lhs_r;
+    e11_rhs_r       <= rhs_full[RHS_W-1:0];
   end
 
-  logic signed [LHS_W-1:0] e12_lhs_r;
-  logic [SCALE_W-NORM_W+7:0] e12_thr_hi_r;
-  logic [NORM_W+7:0] e12_thr_lo_r;
+  // threshold times three times the class sizes, in halves
+  logic signed [LHSN_W-1:0] e12_lhs_plus_r;
+  logic signed [LHSN_W-1:0] e12_lhs_minus_r;
+  logic signed [LHS_W:0] e12_lhs_r;
+  logic [RHS_W-SUM_SHIFT-1:0] e12_rhs_r;
+  logic [RHS_W-RHS_LO_W+WEIGHT_W-1:0] e12_plus_hi_r;
+  logic [RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:0] e12_plus_lo_r;
+  logic [RHS_W-RHS_LO_W+WEIGHT_W-1:0] e12_minus_hi_r;
+  logic [RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:0] e12_minus_lo_r;
 
   always_ff @(posedge i_clk) begin
-    e12_lhs_r    <= e11_lhs_r;
-    e12_thr_hi_r <= i_sfd_thr * e11_norm_r[SCALE_W-1:NORM_W];
-    e12_thr_lo_r <= i_sfd_thr * e11_norm_r[NORM_W-1:0];
+    // verilator lint_off UNUSEDSIGNAL
+    // the low bits lie below the compared part of the limit
+    logic [RHS_LO_W+WEIGHT_W-1:0] plus_lo;
+    logic [RHS_LO_W+WEIGHT_W-1:0] minus_lo;
+    // verilator lint_on UNUSEDSIGNAL
+    plus_lo  = e11_rhs_r[RHS_LO_W-1:0] * e2_plus_weight_r;
+    minus_lo = e11_rhs_r[RHS_LO_W-1:0] * e2_minus_weight_r;
+    e12_lhs_plus_r  <= e11_lhs_plus_r;
+    e12_lhs_minus_r <= e11_lhs_minus_r;
+    e12_lhs_r       <= e11_lhs_r;
+    e12_rhs_r       <= e11_rhs_r[RHS_W-1:SUM_SHIFT];
+    e12_plus_hi_r   <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_plus_weight_r;
+    e12_plus_lo_r   <= plus_lo[RHS_LO_W+WEIGHT_W-1:CLASS_SHIFT];
+    e12_minus_hi_r  <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_minus_weight_r;
+    e12_minus_lo_r  <= minus_lo[RHS_LO_W+WEIGHT_W-1:CLASS_SHIFT];
   end
 
-  logic signed [LHS_W-1:0] e13_lhs_r;
-  logic [RHS_W-1:0] e13_rhs_r;
+  logic signed [LHSN_W-1:0] e13_lhs_plus_r;
+  logic signed [LHSN_W-1:0] e13_lhs_minus_r;
+  logic signed [LHS_W:0] e13_lhs_r;
+  logic [RHS_W-SUM_SHIFT-1:0] e13_rhs_r;
+  logic [RHSN_W-CLASS_SHIFT-1:0] e13_rhs_plus_r;
+  logic [RHSN_W-CLASS_SHIFT-1:0] e13_rhs_minus_r;
 
   always_ff @(posedge i_clk) begin
-    e13_lhs_r <= e12_lhs_r;
-    e13_rhs_r <= {
-      e12_thr_hi_r + (SCALE_W - NORM_W + 8)'(e12_thr_lo_r[NORM_W+7:NORM_W]),
-      e12_thr_lo_r[NORM_W-1:0]
+    e13_lhs_plus_r  <= e12_lhs_plus_r;
+    e13_lhs_minus_r <= e12_lhs_minus_r;
+    e13_lhs_r       <= e12_lhs_r;
+    e13_rhs_r       <= e12_rhs_r;
+    e13_rhs_plus_r  <= {
+      e12_plus_hi_r
+          + (RHS_W - RHS_LO_W + WEIGHT_W)'(e12_plus_lo_r[RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
+      e12_plus_lo_r[RHS_LO_W-CLASS_SHIFT-1:0]
+    };
+    e13_rhs_minus_r <= {
+      e12_minus_hi_r
+          + (RHS_W - RHS_LO_W + WEIGHT_W)'(e12_minus_lo_r[RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
+      e12_minus_lo_r[RHS_LO_W-CLASS_SHIFT-1:0]
     };
   end
 
-  // comparison
+  // comparisons, a class without elements passes
   logic signed [CMP_W-1:0] lhs_scaled;
   logic signed [CMP_W-1:0] rhs_wide;
+  logic signed [CMP_W-1:0] plus_scaled;
+  logic signed [CMP_W-1:0] minus_scaled;
+  logic signed [CMP_W-1:0] plus_limit;
+  logic signed [CMP_W-1:0] minus_limit;
+  logic plus_pass;
+  logic minus_pass;
   logic match;
 
-  assign lhs_scaled = CMP_W'(e13_lhs_r) <<< 8;
-  assign rhs_wide   = CMP_W'(e13_rhs_r);
-  assign match      = lhs_scaled > rhs_wide;
+  // an integer times 2^k exceeds a limit exactly when it exceeds the limit shifted down by k bits,
+  // so the low bits of the limits are dropped instead of scaling the products
+  assign lhs_scaled   = CMP_W'(e13_lhs_r);
+  assign rhs_wide     = CMP_W'(e13_rhs_r);
+  assign plus_scaled  = CMP_W'(e13_lhs_plus_r);
+  assign minus_scaled = CMP_W'(e13_lhs_minus_r);
+  assign plus_limit   = CMP_W'(e13_rhs_plus_r);
+  assign minus_limit  = CMP_W'(e13_rhs_minus_r);
+  assign plus_pass    = (e2_plus_cnt_r == '0) || (plus_scaled > plus_limit);
+  assign minus_pass   = (e2_minus_cnt_r == '0) || (minus_scaled > minus_limit);
+  assign match        = (lhs_scaled > rhs_wide) && plus_pass && minus_pass;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -523,8 +669,24 @@ module cuwb_sfd_match
   assert property (p_symbol_spacing);
   a_single_outcome :
   assert property (p_single_outcome);
+  property p_sizes_steady;
+    @(posedge i_clk) disable iff (!i_rst_n) (dec_v_r != '0) |-> $stable({plus_cnt_r, minus_cnt_r});
+  endproperty
+  property p_sizes_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      dec_v_r[1] |-> ((e2_cnt_r <= CNT_W'(i_sfd_len)) && (e2_plus_cnt_r <= e2_cnt_r));
+  endproperty
+  property p_rhs_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) dec_v_r[9] |-> !rhs_full[RHS_W];
+  endproperty
   a_scaled_in_range :
   assert property (p_scaled_in_range);
+  a_sizes_steady :
+  assert property (p_sizes_steady);
+  a_sizes_in_range :
+  assert property (p_sizes_in_range);
+  a_rhs_in_range :
+  assert property (p_rhs_in_range);
 `endif
 
 endmodule
