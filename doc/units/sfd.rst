@@ -190,15 +190,15 @@ The decision for symbol ``j`` is computed as follows.
    ``lhs = lhs_p + lhs_n`` (26 bits, signed) and
    ``rhs = SFD_THR * M' * mag(r)`` (31 bits, unsigned).
 #. The positive class passes when ``n_p = 0`` or
-   ``1024 * n * lhs_p > 3 * n_p * rhs``, and the negative class when
-   ``n_n = 0`` or ``1024 * n * lhs_n > 3 * n_n * rhs``.
+   ``512 * n * lhs_p > n_p * rhs``, and the negative class when ``n_n = 0``
+   or ``512 * n * lhs_n > n_n * rhs``.
 #. The window matches when ``256 * lhs > rhs`` and both classes pass.
 
 The first condition is the correlation test
 ``Re((A + B) * conj(R)) / (M * |R|) > SFD_THR / 256`` with the magnitudes
 replaced by ``mag`` and the stated truncations. The class conditions require
-each class to carry at least three quarters of its share of the threshold,
-``Re(A * conj(R)) / (M * |R|) > (3/4) * (n_p / n) * SFD_THR / 256`` and
+each class to carry at least half of its share of the threshold,
+``Re(A * conj(R)) / (M * |R|) > (1/2) * (n_p / n) * SFD_THR / 256`` and
 likewise for ``B``. A zero pattern element takes no part in ``A`` or ``B``,
 but its symbol counts in ``M``, so preamble energy in a zero position lowers
 every score. With ``R`` or ``M`` zero, or without a nonzero pattern element,
@@ -214,8 +214,8 @@ swing by 3 to 1 or more. A window that holds faded symbols in its first
 positions and recovered ones in its last positions passes the correlation
 test for a pattern whose +1 elements lie late. Its -1 positions hold weak
 symbols that are mostly in phase with ``R``, so the negative class fails. The
-factor of three quarters leaves room for a class whose symbols fade within the
-SFD itself.
+factor of one half leaves room for a class whose symbols fade within the SFD
+itself.
 
 The first window over the threshold matches, so for a pattern whose
 elements repeat, ``SFD_THR`` must lie above the score of the windows one or
