@@ -50,11 +50,13 @@ TB_CHECKS := $(TB_NAMES) $(TB_RAND_NAMES) regs_check
 # Lint and style warnings are waived here because make lint owns them, and
 # SYMRSVDWORD only reports that Verilator renames the ctrl_t field abort. The
 # unique x-assign and x-initial options let +verilator+rand+reset+2 randomise
-# every register at time zero.
+# every register at time zero. The slow parts are compiled at -O0, because
+# with coverage one of them holds a function that registers every coverage
+# point, and gcc takes many minutes over it at -O1.
 TB_VFLAGS := --binary --timing --assert \
   --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
   --top-module cuwb_tb -Idv/tb -Mdir $(TB_OBJ) -o Vcuwb_tb --output-groups 0 \
-  -CFLAGS "-I$(TB_ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -CFLAGS "-I$(TB_ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   $(TB_COV_VFLAGS) $(TB_EXTRA_VFLAGS)
 TB_FLAGS := $(TB_BUILD)/vflags
 
