@@ -833,7 +833,10 @@ module tb_fp;
     if (variant == 5) plan.mark_match(last + PRE_READY + 10, 4, int'(first_end + sfd));
     plan.mark_blk_start(plan.now() + 3);
     plan.idle(PRE_READY + 20);
-    void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
+
+    // no pass may follow an abort before the next arm
+    if (variant != 7)
+      void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
     env.run(plan);
     finish(name, before_passed, before_failed);
   endtask
