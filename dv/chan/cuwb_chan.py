@@ -39,7 +39,7 @@ REG_SFD_PAT0 = 0x0A0
 
 # RES_FREQ accuracy and the preamble it needs, with and without the sweep
 FREQ_TOL = 16
-FREQ_PSR_SWEEP = 384
+FREQ_PSR_SWEEP = 328
 FREQ_PSR_CENTRED = 184
 
 # DONE and every event that ends a packet without a result

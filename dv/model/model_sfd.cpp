@@ -90,14 +90,21 @@ bool Sfd::decide(int j, SymbolTrace& trace) {
   int sr = std::max(0, bit_length(uint64_t(ones(ref.re) | ones(ref.im))) - 11);
   Cplx r{ref.re >> sr, ref.im >> sr};
 
-  // correlation test, then each pattern class against its share
+  // Correlation test, then each pattern class. A class of three or more
+  // elements needs half its share of the threshold, a smaller one only the
+  // sign of its projection, because a sum of one or two symbols is too noisy.
   int64_t lhs_plus = plus_scaled.re * r.re + plus_scaled.im * r.im;
   int64_t lhs_minus = minus_scaled.re * r.re + minus_scaled.im * r.im;
   int64_t lhs = lhs_plus + lhs_minus;
   int64_t rhs = int64_t(cfg_.sfd_thr) * mag_scaled * magnitude(r);
   int64_t n = n_plus + n_minus;
-  bool plus_ok = n_plus == 0 || 1024 * n * lhs_plus > 3 * n_plus * rhs;
-  bool minus_ok = n_minus == 0 || 1024 * n * lhs_minus > 3 * n_minus * rhs;
+  auto class_ok = [&](int64_t count, int64_t projection) {
+    if (count == 0) return true;
+    if (count <= 2) return projection > 0;
+    return 512 * n * projection > count * rhs;
+  };
+  bool plus_ok = class_ok(n_plus, lhs_plus);
+  bool minus_ok = class_ok(n_minus, lhs_minus);
   trace.lhs = lhs;
   trace.rhs = rhs;
   return 256 * lhs > rhs && plus_ok && minus_ok;
