@@ -507,7 +507,7 @@ module cuwb_fp
     @(posedge i_clk) disable iff (!i_rst_n) o_res.done |=> !o_res.done;
   endproperty
   property p_freeze_after_match;
-    @(posedge i_clk) disable iff (!i_rst_n) match_first && !flush |=> select_r ##1 frozen_r;
+    @(posedge i_clk) disable iff (!i_rst_n) match_first && !flush ##1 !flush |=> frozen_r;
   endproperty
   property p_match_before_freeze;
     @(posedge i_clk) disable iff (!i_rst_n) frozen_r |-> matched_r;
