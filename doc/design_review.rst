@@ -137,7 +137,7 @@ the last column names the test or run that covers it or says that none does.
      - A 32-symbol preamble gives one qualified block, whose pass ends about 100 cycles before the SFD match with no block start in between. Nothing is published, ``F`` falls back to the peak tap, and a multipath packet reports INCONSISTENT. In use case 2, 10 of 1,000 packets with early energy kept the flag clear. Three never confirmed, four had no qualified block, two had a pass whose result came 1,615 and 1,990 cycles after the match, and one had a preamble first path.
      - high
      - ``F`` is the latest result complete at the match, with no publication step. The packets without a preamble first path are reported by ``PRE_NONE``.
-     - ``mp_l31_d4_abort_done`` (``make test-top``), whose only pass turned out to come from a block with SFD symbols (row 25), so it reports ``PRE_NONE`` and still INCONSISTENT. The early population of ``make accuracy``
+     - ``mp_l31_d4_abort_done`` (``make test-top``), whose only pass turned out to come from a block with SFD symbols (row 25), so it reports ``PRE_NONE`` and still INCONSISTENT. The early population of ``make accuracy ACC_ENGINE=model ACC_KINDS=early``, where all 1,000 packets have a preamble first path and report INCONSISTENT, measured together with the confirmation factor of the acquisition
    * - 25
      - A block that holds SFD symbols qualifies when it is the reference block, and its pass can then be the only one. The rule of row 24 took its result, or waited for it, so line-of-sight packets with a 32-symbol preamble took ``F`` up to 57 taps early or reported INCONSISTENT, and with a long ``STS_OFFSET`` the window opened 152 taps early.
      - high
@@ -157,7 +157,7 @@ the last column names the test or run that covers it or says that none does.
      - The available preamble result survived an SFD timeout, so a packet that confirmed again with no new result took ``F`` from the old preamble CIR.
      - low
      - ``i_sfd_evt.timeout`` clears the kept results and discards the result of a pass in progress at the timeout.
-     - SFD timeout cases of ``make test-top`` compared with the model. No case has a result before the timeout and none after it
+     - Timeout cases of ``make test-unit-fp`` (a result before the timeout, and a timeout during an evaluation), and the SFD timeout cases of ``make test-top`` compared with the model
    * - 29
      - The port row of ``cuwb_sts_feed`` still said that ``F`` freezes at the match, and ``i_acq_evt`` was left unused on ``cuwb_fp``.
      - low
