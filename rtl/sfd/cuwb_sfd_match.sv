@@ -347,10 +347,9 @@ module cuwb_sfd_match
   localparam int TM_W = 8 + NORM_W - 1;
   localparam int TM_LO_W = NORM_W;
   localparam int RHS_LO_W = 15;
-  localparam int WEIGHT_W = CNT_W + 1;
-  localparam int RHSN_W = RHS_W + WEIGHT_W;
+  localparam int RHSN_W = RHS_W + CNT_W;
   localparam int SUM_SHIFT = 8;
-  localparam int CLASS_SHIFT = 10;
+  localparam int CLASS_SHIFT = 9;
 
   // reference, low half
   logic [TOT_LO_W:0] e2_ref_lo_re_r;
@@ -366,25 +365,21 @@ module cuwb_sfd_match
   logic [CNT_W-1:0] e2_plus_cnt_r;
   logic [CNT_W-1:0] e2_minus_cnt_r;
   logic [CNT_W-1:0] e2_cnt_r;
-  logic [WEIGHT_W-1:0] e2_plus_weight_r;
-  logic [WEIGHT_W-1:0] e2_minus_weight_r;
 
   always_ff @(posedge i_clk) begin
-    e2_ref_lo_re_r    <= {1'b0, tot_lo_re_r} - {1'b0, wsum_r.re[TOT_LO_W-1:0]};
-    e2_ref_lo_im_r    <= {1'b0, tot_lo_im_r} - {1'b0, wsum_r.im[TOT_LO_W-1:0]};
-    e2_tot_hi_re_r    <= tot_hi_re_r;
-    e2_tot_hi_im_r    <= tot_hi_im_r;
-    e2_wsum_hi_re_r   <= wsum_r.re[SUM_W-1:TOT_LO_W];
-    e2_wsum_hi_im_r   <= wsum_r.im[SUM_W-1:TOT_LO_W];
-    e2_shift_r        <= norm_shift(TOT_W'(mag_sum_r));
-    e2_plus_r         <= plus_r;
-    e2_minus_r        <= minus_r;
-    e2_mag_r          <= mag_sum_r;
-    e2_plus_cnt_r     <= plus_cnt_r;
-    e2_minus_cnt_r    <= minus_cnt_r;
-    e2_cnt_r          <= plus_cnt_r + minus_cnt_r;
-    e2_plus_weight_r  <= 3 * plus_cnt_r;
-    e2_minus_weight_r <= 3 * minus_cnt_r;
+    e2_ref_lo_re_r  <= {1'b0, tot_lo_re_r} - {1'b0, wsum_r.re[TOT_LO_W-1:0]};
+    e2_ref_lo_im_r  <= {1'b0, tot_lo_im_r} - {1'b0, wsum_r.im[TOT_LO_W-1:0]};
+    e2_tot_hi_re_r  <= tot_hi_re_r;
+    e2_tot_hi_im_r  <= tot_hi_im_r;
+    e2_wsum_hi_re_r <= wsum_r.re[SUM_W-1:TOT_LO_W];
+    e2_wsum_hi_im_r <= wsum_r.im[SUM_W-1:TOT_LO_W];
+    e2_shift_r      <= norm_shift(TOT_W'(mag_sum_r));
+    e2_plus_r       <= plus_r;
+    e2_minus_r      <= minus_r;
+    e2_mag_r        <= mag_sum_r;
+    e2_plus_cnt_r   <= plus_cnt_r;
+    e2_minus_cnt_r  <= minus_cnt_r;
+    e2_cnt_r        <= plus_cnt_r + minus_cnt_r;
   end
 
   // reference, high half, and window scaling
@@ -566,32 +561,32 @@ module cuwb_sfd_match
     e11_rhs_r       <= rhs_full[RHS_W-1:0];
   end
 
-  // threshold times three times the class sizes, in halves
+  // threshold times the class sizes, in halves
   logic signed [LHSN_W-1:0] e12_lhs_plus_r;
   logic signed [LHSN_W-1:0] e12_lhs_minus_r;
   logic signed [LHS_W:0] e12_lhs_r;
   logic [RHS_W-SUM_SHIFT-1:0] e12_rhs_r;
-  logic [RHS_W-RHS_LO_W+WEIGHT_W-1:0] e12_plus_hi_r;
-  logic [RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:0] e12_plus_lo_r;
-  logic [RHS_W-RHS_LO_W+WEIGHT_W-1:0] e12_minus_hi_r;
-  logic [RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:0] e12_minus_lo_r;
+  logic [RHS_W-RHS_LO_W+CNT_W-1:0] e12_plus_hi_r;
+  logic [RHS_LO_W+CNT_W-CLASS_SHIFT-1:0] e12_plus_lo_r;
+  logic [RHS_W-RHS_LO_W+CNT_W-1:0] e12_minus_hi_r;
+  logic [RHS_LO_W+CNT_W-CLASS_SHIFT-1:0] e12_minus_lo_r;
 
   always_ff @(posedge i_clk) begin
     // verilator lint_off UNUSEDSIGNAL
     // the low bits lie below the compared part of the limit
-    logic [RHS_LO_W+WEIGHT_W-1:0] plus_lo;
-    logic [RHS_LO_W+WEIGHT_W-1:0] minus_lo;
+    logic [RHS_LO_W+CNT_W-1:0] plus_lo;
+    logic [RHS_LO_W+CNT_W-1:0] minus_lo;
     // verilator lint_on UNUSEDSIGNAL
-    plus_lo  = e11_rhs_r[RHS_LO_W-1:0] * e2_plus_weight_r;
-    minus_lo = e11_rhs_r[RHS_LO_W-1:0] * e2_minus_weight_r;
+    plus_lo  = e11_rhs_r[RHS_LO_W-1:0] * e2_plus_cnt_r;
+    minus_lo = e11_rhs_r[RHS_LO_W-1:0] * e2_minus_cnt_r;
     e12_lhs_plus_r  <= e11_lhs_plus_r;
     e12_lhs_minus_r <= e11_lhs_minus_r;
     e12_lhs_r       <= e11_lhs_r;
     e12_rhs_r       <= e11_rhs_r[RHS_W-1:SUM_SHIFT];
-    e12_plus_hi_r   <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_plus_weight_r;
-    e12_plus_lo_r   <= plus_lo[RHS_LO_W+WEIGHT_W-1:CLASS_SHIFT];
-    e12_minus_hi_r  <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_minus_weight_r;
-    e12_minus_lo_r  <= minus_lo[RHS_LO_W+WEIGHT_W-1:CLASS_SHIFT];
+    e12_plus_hi_r   <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_plus_cnt_r;
+    e12_plus_lo_r   <= plus_lo[RHS_LO_W+CNT_W-1:CLASS_SHIFT];
+    e12_minus_hi_r  <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_minus_cnt_r;
+    e12_minus_lo_r  <= minus_lo[RHS_LO_W+CNT_W-1:CLASS_SHIFT];
   end
 
   logic signed [LHSN_W-1:0] e13_lhs_plus_r;
@@ -608,12 +603,12 @@ module cuwb_sfd_match
     e13_rhs_r       <= e12_rhs_r;
     e13_rhs_plus_r  <= {
       e12_plus_hi_r
-          + (RHS_W - RHS_LO_W + WEIGHT_W)'(e12_plus_lo_r[RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
+          + (RHS_W - RHS_LO_W + CNT_W)'(e12_plus_lo_r[RHS_LO_W+CNT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
       e12_plus_lo_r[RHS_LO_W-CLASS_SHIFT-1:0]
     };
     e13_rhs_minus_r <= {
       e12_minus_hi_r
-          + (RHS_W - RHS_LO_W + WEIGHT_W)'(e12_minus_lo_r[RHS_LO_W+WEIGHT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
+          + (RHS_W - RHS_LO_W + CNT_W)'(e12_minus_lo_r[RHS_LO_W+CNT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
       e12_minus_lo_r[RHS_LO_W-CLASS_SHIFT-1:0]
     };
   end
