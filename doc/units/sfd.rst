@@ -189,17 +189,20 @@ The decision for symbol ``j`` is computed as follows.
    ``lhs_n = B'.re * r.re + B'.im * r.im`` (25 bits, signed),
    ``lhs = lhs_p + lhs_n`` (26 bits, signed) and
    ``rhs = SFD_THR * M' * mag(r)`` (31 bits, unsigned).
-#. The positive class passes when ``n_p = 0`` or
-   ``512 * n * lhs_p > n_p * rhs``, and the negative class when ``n_n = 0``
-   or ``512 * n * lhs_n > n_n * rhs``.
+#. The positive class passes when ``n_p = 0``, when ``n_p`` is 1 or 2 and
+   ``lhs_p > 0``, or when ``n_p >= 3`` and ``512 * n * lhs_p > n_p * rhs``.
+   The negative class passes under the same conditions with ``n_n`` and
+   ``lhs_n``.
 #. The window matches when ``256 * lhs > rhs`` and both classes pass.
 
 The first condition is the correlation test
 ``Re((A + B) * conj(R)) / (M * |R|) > SFD_THR / 256`` with the magnitudes
-replaced by ``mag`` and the stated truncations. The class conditions require
-each class to carry at least half of its share of the threshold,
+replaced by ``mag`` and the stated truncations. A class of three or more
+elements must carry at least half of its share of the threshold,
 ``Re(A * conj(R)) / (M * |R|) > (1/2) * (n_p / n) * SFD_THR / 256`` and
-likewise for ``B``. A zero pattern element takes no part in ``A`` or ``B``,
+likewise for ``B``. A class of one or two elements only has to project onto
+``R`` with the right sign, because the sum of so few symbols is too noisy for
+a share at low SNR. A zero pattern element takes no part in ``A`` or ``B``,
 but its symbol counts in ``M``, so preamble energy in a zero position lowers
 every score. With ``R`` or ``M`` zero, or without a nonzero pattern element,
 the window never matches. An aligned window without noise scores between
@@ -215,7 +218,11 @@ positions and recovered ones in its last positions passes the correlation
 test for a pattern whose +1 elements lie late. Its -1 positions hold weak
 symbols that are mostly in phase with ``R``, so the negative class fails. The
 factor of one half leaves room for a class whose symbols fade within the SFD
-itself.
+itself. The protection rests on the -1 class. With three or more -1
+elements it asks for half a share, with one or two only for the sign of a few
+noisy symbols, and a pattern without -1 elements has none, so its windows are
+judged by the correlation test alone. Patterns should therefore hold at least
+three -1 elements.
 
 The first window over the threshold matches, so for a pattern whose
 elements repeat, ``SFD_THR`` must lie above the score of the windows one or
