@@ -350,6 +350,7 @@ module cuwb_sfd_match
   localparam int RHSN_W = RHS_W + CNT_W;
   localparam int SUM_SHIFT = 8;
   localparam int CLASS_SHIFT = 9;
+  localparam int SMALL_CLASS = 3;
 
   // reference, low half
   logic [TOT_LO_W:0] e2_ref_lo_re_r;
@@ -365,21 +366,25 @@ module cuwb_sfd_match
   logic [CNT_W-1:0] e2_plus_cnt_r;
   logic [CNT_W-1:0] e2_minus_cnt_r;
   logic [CNT_W-1:0] e2_cnt_r;
+  logic e2_plus_small_r;
+  logic e2_minus_small_r;
 
   always_ff @(posedge i_clk) begin
-    e2_ref_lo_re_r  <= {1'b0, tot_lo_re_r} - {1'b0, wsum_r.re[TOT_LO_W-1:0]};
-    e2_ref_lo_im_r  <= {1'b0, tot_lo_im_r} - {1'b0, wsum_r.im[TOT_LO_W-1:0]};
-    e2_tot_hi_re_r  <= tot_hi_re_r;
-    e2_tot_hi_im_r  <= tot_hi_im_r;
-    e2_wsum_hi_re_r <= wsum_r.re[SUM_W-1:TOT_LO_W];
-    e2_wsum_hi_im_r <= wsum_r.im[SUM_W-1:TOT_LO_W];
-    e2_shift_r      <= norm_shift(TOT_W'(mag_sum_r));
-    e2_plus_r       <= plus_r;
-    e2_minus_r      <= minus_r;
-    e2_mag_r        <= mag_sum_r;
-    e2_plus_cnt_r   <= plus_cnt_r;
-    e2_minus_cnt_r  <= minus_cnt_r;
-    e2_cnt_r        <= plus_cnt_r + minus_cnt_r;
+    e2_ref_lo_re_r   <= {1'b0, tot_lo_re_r} - {1'b0, wsum_r.re[TOT_LO_W-1:0]};
+    e2_ref_lo_im_r   <= {1'b0, tot_lo_im_r} - {1'b0, wsum_r.im[TOT_LO_W-1:0]};
+    e2_tot_hi_re_r   <= tot_hi_re_r;
+    e2_tot_hi_im_r   <= tot_hi_im_r;
+    e2_wsum_hi_re_r  <= wsum_r.re[SUM_W-1:TOT_LO_W];
+    e2_wsum_hi_im_r  <= wsum_r.im[SUM_W-1:TOT_LO_W];
+    e2_shift_r       <= norm_shift(TOT_W'(mag_sum_r));
+    e2_plus_r        <= plus_r;
+    e2_minus_r       <= minus_r;
+    e2_mag_r         <= mag_sum_r;
+    e2_plus_cnt_r    <= plus_cnt_r;
+    e2_minus_cnt_r   <= minus_cnt_r;
+    e2_cnt_r         <= plus_cnt_r + minus_cnt_r;
+    e2_plus_small_r  <= (plus_cnt_r < CNT_W'(SMALL_CLASS));
+    e2_minus_small_r <= (minus_cnt_r < CNT_W'(SMALL_CLASS));
   end
 
   // reference, high half, and window scaling
@@ -613,7 +618,7 @@ module cuwb_sfd_match
     };
   end
 
-  // comparisons, a class without elements passes
+  // comparisons, a class without elements passes and one of one or two elements needs the sign only
   logic signed [CMP_W-1:0] lhs_scaled;
   logic signed [CMP_W-1:0] rhs_wide;
   logic signed [CMP_W-1:0] plus_scaled;
@@ -630,8 +635,8 @@ module cuwb_sfd_match
   assign rhs_wide     = CMP_W'(e13_rhs_r);
   assign plus_scaled  = CMP_W'(e13_lhs_plus_r);
   assign minus_scaled = CMP_W'(e13_lhs_minus_r);
-  assign plus_limit   = CMP_W'(e13_rhs_plus_r);
-  assign minus_limit  = CMP_W'(e13_rhs_minus_r);
+  assign plus_limit   = e2_plus_small_r ? '0 : CMP_W'(e13_rhs_plus_r);
+  assign minus_limit  = e2_minus_small_r ? '0 : CMP_W'(e13_rhs_minus_r);
   assign plus_pass    = (e2_plus_cnt_r == '0) || (plus_scaled > plus_limit);
   assign minus_pass   = (e2_minus_cnt_r == '0) || (minus_scaled > minus_limit);
   assign match        = (lhs_scaled > rhs_wide) && plus_pass && minus_pass;
