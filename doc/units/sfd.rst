@@ -206,7 +206,8 @@ a share at low SNR. A zero pattern element takes no part in ``A`` or ``B``,
 but its symbol counts in ``M``, so preamble energy in a zero position lowers
 every score. With ``R`` or ``M`` zero, or without a nonzero pattern element,
 the window never matches. An aligned window without noise scores between
-about 0.98 and 1.06 in the correlation test and in each class.
+about 0.98 and 1.06 in the correlation test, and each class scores its share
+``n_p / n`` or ``n_n / n`` of that.
 
 The class conditions are needed because the despread preamble is not constant
 under a clock offset. The sample aligner corrects the drift in steps of one
@@ -224,12 +225,20 @@ noisy symbols, and a pattern without -1 elements has none, so its windows are
 judged by the correlation test alone. Patterns should therefore hold at least
 three -1 elements.
 
+The reference sums every symbol since the confirmation, so a carrier
+rotation that the loop has not yet removed makes it lag the window phase. At
+5.6 degrees per symbol both tests find the aligned window rarely, and the
+class test only rejects the faded preamble windows once the rotation is gone.
+
 The first window over the threshold matches, so for a pattern whose
 elements repeat, ``SFD_THR`` must lie above the score of the windows one or
 two symbols early. The 64-symbol pattern that repeats each element of
 ``0 +1 0 -1 +1 0 0 -1`` eight times, for example, scores 0.84 one symbol
-early (up to 0.90 after the magnitude error) and needs a threshold of about
-0.94 (240).
+early (up to 0.90 after the magnitude error) and would need a threshold of
+about 0.94 (240). Its 32 zero positions add their noise magnitude to ``M``,
+so the aligned window scores only about 0.92 at 20 dB per symbol and reaches
+240 from about 25 dB. The pattern therefore cannot be used at the SNR of the
+requirements with this statistic.
 
 On a match ``o_evt.match`` is high for one cycle and ``o_evt.rmarker`` is
 ``g_j + N``, the start of the grid symbol after the last SFD symbol.
