@@ -132,3 +132,33 @@ the last column names the test or run that covers it or says that none does.
      - low
      - A timeout in the cycle before a command cycle turns that command into the restart, and the restart clears both counts. The budget is restated. The reciprocal is a 25-step restoring division and the product a serial multiply.
      - Timeout cases of ``make test-top`` compared with the model
+   * - 35
+     - Under a clock offset the despread preamble fades between aligner slips and jumps back at each slip. A window of faded symbols followed by recovered ones passes the correlation test for a pattern whose +1 elements lie late, so in 7 of about 208 use case 3 packets at up to 40 ppm the SFD matched 112 to 221 symbols inside the preamble and the packet ended with NO_FP and INCONSISTENT.
+     - high
+     - Besides the correlation test, the +1 and -1 classes of the pattern are tested on their own. A class of three or more elements must carry half of its share of the threshold against the preamble reference, and a class of one or two must project onto it with the right sign. The -1 positions of such a window hold weak symbols in phase with the reference and fail.
+     - Symbol streams of tuning packets (seeds 950000 and up) run in the model without a match and decided offline by both rules. At up to 40 ppm (108 packets of use cases 1 and 3) the correlation test alone matched 2 packets 10 and 149 symbols early and the class test none, at 0 ppm (97 packets) both found the same SFDs, and both miss one 40 ppm packet whose aligned window projects against the reference. The SFD and offset cases of ``make test-top`` compared with the model
+   * - 36
+     - A class share of three quarters makes the aligned window fail for classes of one or two elements at low SNR (-1 -1 +1 -1 at 3 dB, 0.8% then 12.1%).
+     - medium
+     - Classes of one or two elements only need a positive projection, and larger classes half of their share.
+     - Floating-point Monte Carlo of the review's patterns at 3 and 6 dB per symbol, 4,000 packets per row. The aligned window is found at most 0.4 points less often than with the correlation test alone (-1 -1 +1 -1 at 3 dB, 96.2% then 95.8%)
+   * - 37
+     - A pattern with one -1 element is still matched early in the preamble at low SNR, and a pattern without -1 elements has no protection against faded preamble windows.
+     - medium
+     - None in the statistic. The unit chapter states that the guard rests on the -1 class and that patterns should hold at least three -1 elements.
+     - Same Monte Carlo. +1 +1 -1 +1 finds the aligned window in 21.9% at 3 dB and 85.1% at 6 dB, against never with the correlation test alone
+   * - 38
+     - The 64-symbol example pattern at ``SFD_THR`` 240 misses its aligned window below about 25 dB per symbol, because its 32 zero positions add noise to the magnitude sum. This predates the class test.
+     - medium
+     - Stated in the unit chapter as a limit of the statistic. The pattern cannot be used at the SNR of the requirements.
+     - Review Monte Carlo only
+   * - 39
+     - A slow carrier rotation (5.6 degrees per symbol) makes the reference, summed from the first symbol, lag the window phase, so both tests rarely find the aligned window.
+     - low
+     - Stated in the unit chapter as a limit. A reference over a bounded span before the window was not tried.
+     - Review Monte Carlo only
+   * - 40
+     - The unit chapter said that each class of an aligned noiseless window scores 0.98 to 1.06, while a class scores its share of that.
+     - low
+     - Wording corrected.
+     - Not applicable
