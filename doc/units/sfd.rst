@@ -189,21 +189,25 @@ The decision for symbol ``j`` is computed as follows.
    ``lhs_n = B'.re * r.re + B'.im * r.im`` (25 bits, signed),
    ``lhs = lhs_p + lhs_n`` (26 bits, signed) and
    ``rhs = SFD_THR * M' * mag(r)`` (31 bits, unsigned).
-#. The positive class passes when ``n_p = 0`` or
-   ``512 * n * lhs_p > n_p * rhs``, and the negative class when ``n_n = 0``
-   or ``512 * n * lhs_n > n_n * rhs``.
+#. The positive class passes when ``n_p = 0``, when ``n_p`` is 1 or 2 and
+   ``lhs_p > 0``, or when ``n_p >= 3`` and ``512 * n * lhs_p > n_p * rhs``.
+   The negative class passes under the same conditions with ``n_n`` and
+   ``lhs_n``.
 #. The window matches when ``256 * lhs > rhs`` and both classes pass.
 
 The first condition is the correlation test
 ``Re((A + B) * conj(R)) / (M * |R|) > SFD_THR / 256`` with the magnitudes
-replaced by ``mag`` and the stated truncations. The class conditions require
-each class to carry at least half of its share of the threshold,
+replaced by ``mag`` and the stated truncations. A class of three or more
+elements must carry at least half of its share of the threshold,
 ``Re(A * conj(R)) / (M * |R|) > (1/2) * (n_p / n) * SFD_THR / 256`` and
-likewise for ``B``. A zero pattern element takes no part in ``A`` or ``B``,
+likewise for ``B``. A class of one or two elements only has to project onto
+``R`` with the right sign, because the sum of so few symbols is too noisy for
+a share at low SNR. A zero pattern element takes no part in ``A`` or ``B``,
 but its symbol counts in ``M``, so preamble energy in a zero position lowers
 every score. With ``R`` or ``M`` zero, or without a nonzero pattern element,
 the window never matches. An aligned window without noise scores between
-about 0.98 and 1.06 in the correlation test and in each class.
+about 0.98 and 1.06 in the correlation test, and each class scores its share
+``n_p / n`` or ``n_n / n`` of that.
 
 The class conditions are needed because the despread preamble is not constant
 under a clock offset. The sample aligner corrects the drift in steps of one
@@ -215,14 +219,26 @@ positions and recovered ones in its last positions passes the correlation
 test for a pattern whose +1 elements lie late. Its -1 positions hold weak
 symbols that are mostly in phase with ``R``, so the negative class fails. The
 factor of one half leaves room for a class whose symbols fade within the SFD
-itself.
+itself. The protection rests on the -1 class. With three or more -1
+elements it asks for half a share, with one or two only for the sign of a few
+noisy symbols, and a pattern without -1 elements has none, so its windows are
+judged by the correlation test alone. Patterns should therefore hold at least
+three -1 elements.
+
+The reference sums every symbol since the confirmation, so a carrier
+rotation that the loop has not yet removed makes it lag the window phase. At
+5.6 degrees per symbol both tests find the aligned window rarely, and the
+class test only rejects the faded preamble windows once the rotation is gone.
 
 The first window over the threshold matches, so for a pattern whose
 elements repeat, ``SFD_THR`` must lie above the score of the windows one or
 two symbols early. The 64-symbol pattern that repeats each element of
 ``0 +1 0 -1 +1 0 0 -1`` eight times, for example, scores 0.84 one symbol
-early (up to 0.90 after the magnitude error) and needs a threshold of about
-0.94 (240).
+early (up to 0.90 after the magnitude error) and would need a threshold of
+about 0.94 (240). Its 32 zero positions add their noise magnitude to ``M``,
+so the aligned window scores only about 0.92 at 20 dB per symbol and reaches
+240 from about 25 dB. The pattern therefore cannot be used at the SNR of the
+requirements with this statistic.
 
 On a match ``o_evt.match`` is high for one cycle and ``o_evt.rmarker`` is
 ``g_j + N``, the start of the grid symbol after the last SFD symbol.
