@@ -133,9 +133,10 @@ does not start with ``PASS``.
      - The test fails without one of the lines above, the build did not compile the copy, or the test fails without the bug.
      - failed
 
-One complete run of ``make mutants MUT_JOBS=4`` took 40 minutes on a shared
-8-core machine: 25 rows killed, m02 and m17 equivalent, m13 and m14 waived,
-and m29 an error because ``los_l31_d4_registers`` failed without the bug.
+One complete run of ``make mutants MUT_JOBS=4`` took 21 minutes on a shared,
+heavily loaded 8-core machine, with the objects of an earlier top-level
+baseline build in the ccache: 27 rows killed, m17 equivalent, m13 and m14
+waived.
 
 The script writes one line per row to ``build/mutants/results.txt`` and
 prints ``N passed, N failed``. It exits non-zero when any row failed or none
