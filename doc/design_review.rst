@@ -179,6 +179,16 @@ the last column names the test or run that covers it or says that none does.
      - low
      - The row gives the cycle in which ``F`` is valid, and ``cuwb_fp`` now uses ``i_acq_evt`` to place the passes.
      - Text only
+   * - 33
+     - With ``SFD_LEN`` below 6 and ``CODE_LEN`` of 64 or more, the result of the block that ends at the SFD start comes up to 632 cycles after the match (about 15% of SFD positions at L 127, D 4 with four SFD symbols), so ``F`` comes from the block before it, or ``PRE_NONE`` is set when that block was the only one.
+     - low
+     - None. The window base must be known about 36 cycles after the first path is fixed, so no wait of that length fits. Listed as a limit in the known issues.
+     - Not covered by a case
+   * - 34
+     - A match and an abort in the same cycle have no stated order, and the slip text describes a match after an abort, which cannot happen because ``cuwb_sfd`` stays idle after an abort until the next arm.
+     - low
+     - Not changed in this revision. The RTL and the model both drop a match in the abort cycle, so nothing is fixed. The text is to be tightened.
+     - ``mp_l31_d4_abort_done`` step ``abort:match`` (``make test-top``)
    * - 35
      - Under a clock offset the despread preamble fades between aligner slips and jumps back at each slip. A window of faded symbols followed by recovered ones passes the correlation test for a pattern whose +1 elements lie late, so in 7 of about 208 use case 3 packets at up to 40 ppm the SFD matched 112 to 221 symbols inside the preamble and the packet ended with NO_FP and INCONSISTENT.
      - high

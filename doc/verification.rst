@@ -37,7 +37,7 @@ with ``N passed, N failed``.
      - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse
    * - ``cuwb_fp``
      - ``make test-unit-fp``
-     - every result field and its cycle, the preamble publication and freeze, first path on tap 0 and tap 255, a weak path ahead of the peak, noise only
+     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, a weak path ahead of the peak, noise only
    * - Register header
      - part of ``make test-top``
      - ``sw/cuwb_regs.h`` against the register map and against values read back through APB
@@ -82,7 +82,12 @@ Further cases cover the minimum preamble at 40 ppm, a 64-symbol preamble that
 ends before the sweep reaches its bin (a receive timeout, then the full
 packet), the aligner fraction in the timestamp at +20 and -20 ppm, two
 near-equal paths 7 taps apart, the 64-symbol SFD on and off a block boundary,
-a 4-symbol SFD and an SFD timeout that restarts the sweep. Where the preamble
+a 4-symbol SFD and an SFD timeout that restarts the sweep. Later cases put
+the offset half a bin from the nearest bin centre, run a noise-only sweep
+that must not confirm, place a strong preamble 1.8 turns per block from its
+bin, follow a decoy preamble without an SFD by noise, and take the preamble
+first path from a pass that ends just before the SFD or leave out one still
+running at the match. Where the preamble
 meets the limit of the interface specification, the scoreboard also checks
 ``RES_FREQ`` against the channel's offset within the tolerance given there.
 
@@ -120,7 +125,7 @@ target only where it breaks one of them.
    * - channel
      - line of sight or multipath, SNR of -4 to 25 dB (at least 8 dB in four packets of five), first path up to 12 dB below the peak, a continuous-wave interferer in one packet of five, ADC peak level of 64 to 192 so that the larger pulses clip
    * - offsets
-     - carrier and sample-clock offset of 0 ppm with ``NCO_START`` 0 (``PPM_MAX`` in the class)
+     - carrier and sample-clock offset up to 40 ppm in three packets of ten, either within half a turn per block of ``NCO_START`` with a short preamble or swept over half-turn bins with the preamble of the interface limits, 0 ppm in the others
    * - timing
      - polarity source stalled in 0 to 80% of cycles, 0 to 4 idle APB cycles between accesses
    * - action ahead of the checked packet
@@ -232,8 +237,7 @@ not visible per segment at any port, so they are read as the net slip.
 Unhit cover points
 ~~~~~~~~~~~~~~~~~~
 
-Every cover point is hit. The aligner's drop and insert are reached by the
-directed offset cases, because the random packets run at 0 ppm.
+Every cover point is hit.
 
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~
@@ -563,8 +567,7 @@ tests for X with a reduction XOR instead.
 Not yet run
 -----------
 
-The random packets run at 0 ppm, so offsets reach the block only in the directed
-offset cases, and spoofed packets are run only by ``make accuracy``.
+Spoofed packets are run only by ``make accuracy``.
 
 ``make gls-top`` has not run on a netlist. The stand-in of four unit netlists
 (about 122,000 cells) ran about 3 cycles per second in Icarus, so the whole

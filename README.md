@@ -30,12 +30,14 @@ APB4 register port with an interrupt.
   320-cycle delayed copy of the stream for the STS units.
 - Acquisition: eight-symbol folding into ping-pong register files of 64 banks,
   a 64-lane ternary circular correlator, detection against the scaled
-  off-peak mean, a frequency sweep over up to eight bins with two blocks per
-  bin, confirmation, a frequency estimate over the 8 strongest lags with an
+  off-peak mean, a frequency sweep over up to sixteen bins with two blocks per
+  bin, confirmation at the candidate lag with a factor of its own
+  (`CONF_FACTOR`), a frequency estimate over the 8 strongest lags with an
   alias check on the despread symbols, a block-rate carrier loop against the
   preamble CIR that also sets the aligner's drift, and block qualification on
   the coherent sum of the despread symbols.
-- SFD: despreader, SFD matcher over a programmed ternary pattern, SFD timeout
+- SFD: despreader, SFD matcher over a programmed ternary pattern with a
+  correlation test and a test of each pattern class, SFD timeout
   that restarts the sweep, preamble CIR of 1,024 taps accumulated in a RAM
   with the peak rotated to a fixed tap.
 - STS: polarity FIFO scheduled on the chip index with underrun, length and
@@ -45,8 +47,9 @@ APB4 register port with an interrupt.
 - First path: 64-bin log-power noise histogram with a programmable quantile,
   threshold from noise and peak, parallel search back with a run rule on the
   power of adjacent tap pairs, sub-tap interpolation to 1/64 tap on the log
-  powers (against the noise floor at the window edges), STS against preamble
-  consistency flag, quality figure and a 40-bit timestamp in 1/128 chip with
+  powers (against the noise floor at the window edges), preamble first path
+  fixed at the SFD match from the latest pass of a block that ends before the
+  SFD (`PRE_NONE` when there is none), STS against preamble consistency flag, quality figure and a 40-bit timestamp in 1/128 chip with
   the aligner's fraction.
 - Registers: full APB4 map with configuration shadowed at START, events and
   interrupt, counters, frequency and notch results and a CIR readout window.
@@ -166,58 +169,55 @@ Each line names the reason. A failing top-level case is listed as
 ``- Test case `name`: reason``, and `make test-top` then reports it without
 failing.
 
-- Test case `mp_l31_d4_abort_done`: with its 32-symbol preamble one block
-  qualifies, and that preamble pass ends about 100 cycles before the SFD
-  match with no block start between them, so nothing is published and the
-  preamble first path falls back to the peak tap. The STS first path then
-  lies 14 taps from `WIN_PRE` (limit 8), and the RTL and the model raise the
-  consistency flag as specified, while the case expects it clear. The
-  publication rule, which waits for the next block start, is the cause, and
-  the same fallback explains the early-energy miss below.
-- Use case 2, early energy, misses at 0 ppm with 989 of 1,000 (98.90%,
-  model engine). In the traced misses no preamble pass reached `cuwb_fp`
-  before the SFD match, so the preamble first path fell back to the peak
-  tap.
-- Use case 1 at 0 ppm reaches 95.10% (model engine), two packets above the
-  target, and was measured before the edge-tap rule of the interpolation.
-  The RTL engine was not run at full count, and most remaining misses lie
-  between 0.3 and 1 ns from noise on the interpolation taps.
-- Use case 3 has been sampled with 1,000 packets of each kind at 0 ppm, not
-  run to its count or with offsets.
-- The CIR bound is checked at 0 ppm only, so a run with `ACC_PPM_MAX` reports
-  no packet for it and fails that check. The floating-point reference is
-  derotated by the NCO table entries the model used, and the full 0 ppm
-  count has not been rerun since.
-- Use case 1 with offsets up to 40 ppm has been run for 560 of its 2,000
-  packets (model engine), with 498 within 0.3 ns (88.93%), below the target
-  in that partial count. Of the 62 misses, 35 ended without a first path,
-  which points at dwells that did not confirm (design review 16), and 27 lie
-  between 0.3 and 1 ns. No offset packet has run through the RTL engine of
-  `make accuracy`.
-- At the lowest SNR of the requirements a frequency bin confirms at its first
-  visit in 63% of packets averaged over the bin (13% at half a bin, from a
-  Monte Carlo of the detection rule), and a missed dwell returns only after a
-  full sweep. The preamble limit holds only when the offset bin confirms at
-  once (design review 16).
+- Test case `los_l31_d4_decoy_sfd_timeout200`: a 64-symbol preamble without
+  an SFD, then 30,000 chips of noise, with `SFD_TIMEOUT` 200. The SFD matches
+  on the noise about 87 symbols after the decoy, so the packet that follows
+  is lost and the result has no first path. The RTL and the model agree, and
+  the class test of the SFD matcher does not prevent it.
+- A preamble whose only qualified blocks hold SFD symbols gives no preamble
+  first path. Such a packet reports `PRE_NONE`, its STS window is placed by
+  the peak tap, and a multipath packet can then report `INCONSISTENT`, as
+  `mp_l31_d4_abort_done` (32-symbol preamble) does and expects. The reference
+  block of the qualification can itself hold SFD symbols.
+- With an SFD shorter than 6 symbols and a code of 64 or more elements, the
+  pass of the block just before the SFD can complete after the match and is
+  not used (design review 33), about 15% of SFD positions at length 127 and
+  spread 4. No case covers it.
+- Use case 1 with offsets up to 40 ppm is measured with the model engine
+  only, and no offset population has run through the RTL engine at full
+  count.
+- Acquisition at 40 ppm and the lowest SNR of the requirements confirms
+  within the 408-symbol preamble of the half-turn search in about 97.6% of
+  packets (93.4% with the offset in the last bin), from a Monte Carlo of the
+  rules. The first-visit aim of 97% is not reached (92.7%), and a packet
+  missed in its first sweep is lost (design review 16). The accuracy runs use
+  the one-turn search with 328 symbols, which did better on tuning channels.
+- The carrier loop does not pull in a residual above about 1/8 turn per
+  block left by the frequency estimate (about 5% of packets at the lowest
+  SNR), because only phase-qualified blocks update it. The despread symbols
+  then keep turning, and the SFD matches early or not at all. A sound rule
+  needs a frequency detector between adjacent blocks with its own rejection
+  of sign flips, which is not designed.
 - The carrier loop's last command can act up to 68 chips into segment 0 when
   the RMARKER falls within 68 chips before a block boundary and `STS_OFFSET`
   is shorter than that (design review 21).
 - The loop's residual below 990 Hz after sixteen updates comes from a
   block-level simulation (98.5% at an 8 kHz RMS start error, 95% at 11 kHz),
   not from the design. The wrong-turn rate of the alias check has not been
-  measured on the design, and no case places a strong preamble two turns from
-  its bin (design review 17).
-- A preamble without an SFD can end in a false SFD match on the noise after
-  it when `SFD_TIMEOUT` is long. In the model, a 64-symbol preamble followed
-  by noise matched 22 symbols after its end with `SFD_TIMEOUT` 96 and 84
-  symbols after with 200, so the packet that followed was lost. No top-level
-  case covers it.
+  measured on the design (design review 17).
+- The class test of the SFD matcher (design review 35) was chosen on model
+  symbol streams of tuning packets and a floating-point Monte Carlo. Its
+  guard against faded preamble windows rests on the -1 elements of the
+  pattern, so it is weak with one or two of them and absent without any
+  (design review 37).
+- The 64-symbol SFD pattern at the `SFD_THR` of 240 that the SFD chapter
+  gives as an example reaches its aligned window only from about 25 dB per
+  symbol, because the noise in its 32 zero positions lowers the score
+  (design review 38).
 - The edge-tap rule of the first-path interpolation uses the curvature (223)
   of the raised-cosine pulse of roll-off 0.8, so another pulse needs another
   constant. No unit case reaches its limit at tap 0 or its clamp at an edge
   tap.
-- The random packets run at 0 ppm with `NCO_START` 0 (`PPM_MAX` in
-  `tb_packet`), so offsets reach the block only in the directed offset cases.
 - The directed top-level cases use ±1 m-sequence codes. Ternary codes with
   ideal periodic autocorrelation (lengths 31, 52, 91 and 124) reach the block
   only in the random packets, and no ternary code of length 127 is used.
