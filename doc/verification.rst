@@ -539,7 +539,7 @@ netlist than the one of ``make synth``.
      - Reset is held for 8 cycles from the all-X state. From the first edge
        of reset on, ``o_sts_tready``, ``o_pready``, ``o_irq`` and
        ``o_agc_hold`` must be low. For 400 cycles after reset these four and
-       ``o_pslverr`` must be known in every cycle. 17 APB reads, the first
+       ``o_pslverr`` must be known in every cycle. 18 APB reads, the first
        starting in the first cycle after reset, must return known data equal
        to the reset values of the register map (the system time is only
        required to be known), and PSLVERR only on the unmapped address.
