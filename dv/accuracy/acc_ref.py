@@ -58,6 +58,9 @@ def table_rotation(index):
 def float_sts_cir(samples, polarity, win_base, table_index, chip_offset):
     pulses = len(polarity)
     sign = np.where(polarity > 0, 1.0, -1.0)
+    # pairs taken after the end of the packet are idle, with zero ADC samples
+    if len(samples) < len(table_index):
+        samples = np.concatenate([samples, np.zeros(len(table_index) - len(samples), dtype=complex)])
     y = dc_removed(samples)
     taken = min(len(y), len(table_index))
     y = y[:taken] * table_rotation(table_index[:taken])
@@ -65,14 +68,13 @@ def float_sts_cir(samples, polarity, win_base, table_index, chip_offset):
     # aligned stream index to front-end sample, zero on a skipped chip
     index = win_base + 16 * np.arange(pulses)[:, None] + np.arange(STS_TAPS)[None, :]
     chip = index >> 1
-    if chip.max() >= len(chip_offset):
-        raise ValueError("the STS window reaches past the aligned stream")
-    offset = chip_offset[chip]
+    offset = np.where(chip < len(chip_offset), chip_offset[np.minimum(chip, len(chip_offset) - 1)], ALIGN_ABSENT)
     present = offset != ALIGN_ABSENT
     source = index + np.where(present, offset, 0)
-    if source.max() >= taken:
-        raise ValueError("the STS window reaches past the front-end samples")
-    return sign @ np.where(present, y[source], 0.0)
+
+    # the front end reads zero past its last sample, as after a late SFD match
+    present &= source < taken
+    return sign @ np.where(present, y[np.minimum(source, taken - 1)], 0.0)
 
 
 def cir_error_sigma(pulses):
