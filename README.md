@@ -88,6 +88,8 @@ from `make lint` to `make mutants` and prints the time of each step.
 | `make accuracy` | the full channel counts of the use cases, outside CI |
 | `make synth` | synthesis and timing on ASAP7 with the OpenROAD flow, outside CI |
 | `make pnr` | layout of the units named in `PNR_UNITS` with the same flow, and one table of the results, outside CI |
+| `make gls-reset` | the synthesized netlist started from X in Icarus, checking that every control output is known after reset, outside CI |
+| `make gls-top` | one short top-level case on a netlist in Icarus, checked against the model, outside CI |
 
 The tools are Verilator 5.052 with `z3` for `randomize()`, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, `eqy`, the OpenROAD flow
@@ -104,63 +106,93 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | 72 of 73 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; `mp_l31_d4_abort_done` fails as listed in the known issues | all pass | `make test-top` |
-| Unit testbenches | acq 2,274,875, sts_corr 870,105, fp 415,296 checks, none failed | all pass | `make test-unit` |
+| Top-level cases | 78 of 79 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
+| Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 427,017 checks, none failed | all pass | `make test-unit` |
 | Accuracy CI subset | every packet's outcome through the RTL bit-exact with the model on the same input | all match | `make accuracy-ci` |
 | First-path error, window edges | 0.009 ns with the path on tap 0, 0.042 ns on tap 255 (`los_l31_d4_win_first`, `los_l31_d4_win_last`) | 0.3 ns | `make test-top` |
-| Result latency | worst 830 cycles (`los_l31_d4_ppm_m40_seg4_long`) | 1,024 cycles | `make test-top` |
-| Frequency result | `RES_FREQ` within 16 LSB of the channel's offset in every offset case that meets the preamble limit, 19 cases from -40 to +40 ppm, every bin of a seven-bin sweep | 16 LSB | `make test-top` |
-| Use case 1, ranging at 0 ppm | 1,902 of 2,000 within 0.3 ns (95.10%), model engine, measured before the edge-tap rule of the interpolation | 95% | `make accuracy ACC_ENGINE=model` |
-| Use case 1 at up to 40 ppm | 498 of 560 within 0.3 ns (88.93%), model engine, a partial count that is no verdict on the target; `RES_FREQ` within 16 LSB in 536 of 547 packets with a result | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40` |
-| Use case 2, noise only | 997 of 1,000 report no first path (99.70%), model engine | 99% | `make accuracy ACC_ENGINE=model` |
-| Use case 2, early energy | 989 of 1,000 raise the consistency flag (98.90%), model engine | 99% | `make accuracy ACC_ENGINE=model` (**miss**) |
-| Use case 3, interferer 20 dB above the signal, 0 ppm | 994 of 1,000 within 0.3 ns (99.40%), model engine, sample of half the count | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_KINDS=cw` |
-| Use case 3, 64-sample saturation bursts, 0 ppm | 990 of 1,000 within 0.3 ns (99.00%), model engine, sample of half the count | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_KINDS=sat` |
-| Notch suppression | at least 48.3 dB in 95% of interferer packets (median 52.6 dB, the floor of the measurement) | reported | `make accuracy ACC_KINDS=cw` |
-| CIR taps against floating point | worst 3.49 sigma over the CI subset, bound 6 sigma; not rerun at full count since the carrier loop | bound of `doc/accuracy.rst` | `make accuracy-ci` |
-| Noise estimate on white noise | mean 0.7284 m against the expected 0.7216 m ± 0.0117, KS 0.0302, model engine | KS under 0.0618 | `make accuracy ACC_ENGINE=model` |
-| Coverage | lines 980 of 1,069 (91.67%), branches 1,285 of 1,302 (98.69%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 73 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
+| Result latency | worst 830 cycles over the top-level cases (`los_l31_d4_ppm_m40_seg4_long`), 825 over the accuracy latency cases and 772 over 29 RTL packets at up to 40 ppm | 1,024 cycles | `make test-top`, `make accuracy ACC_KINDS=latency` |
+| Frequency result | `RES_FREQ` within 16 LSB of the channel's offset in every offset case that meets the preamble limit, every bin of a seven-bin sweep and a case half a bin from a bin centre | 16 LSB | `make test-top` |
+| Use case 1, ranging at 0 ppm | 1,563 of 1,638 within 0.3 ns (95.42%), model engine, a partial count of 2,000 taken when this revision landed, no verdict | 95% | `make accuracy ACC_ENGINE=model` |
+| Use case 1 at up to 40 ppm | 1,140 of 1,277 within 0.3 ns (89.27%), model engine, a partial count of 2,000 that was stopped; even with every remaining packet within 0.3 ns the figure would be at most 93.15%; 26 genuine packets raised `INCONSISTENT` | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` (**miss**) |
+| Use case 2, noise only | 1,000 of 1,000 report no first path (100.00%), model engine, 0 ppm | 99% | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
+| Use case 2, early energy | 1,000 of 1,000 raise the consistency flag (100.00%), none of them by `PRE_NONE` alone, model engine, 0 ppm | 99% | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
+| Use case 3, interferer 20 dB above the signal | 994 of 1,000 within 0.3 ns (99.40%) at 0 ppm on the previous revision, model engine, half the count; the run at up to 40 ppm on this revision was not finished | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw` |
+| Use case 3, 64-sample saturation bursts | 990 of 1,000 within 0.3 ns (99.00%) at 0 ppm on the previous revision, model engine, half the count; the run at up to 40 ppm on this revision was not finished | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=sat` |
+| Notch suppression | at least 48.3 dB in 95% of interferer packets (median 52.6 dB, the floor of the measurement), 0 ppm, previous revision | reported | `make accuracy ACC_KINDS=cw` |
+| CIR taps against floating point | worst 4.71 sigma, rms 1.000 sigma over 900 packets at up to 40 ppm (model engine), and 4.01 sigma over 19 RTL packets at up to 40 ppm; bound 6 sigma | bound of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
+| Noise estimate on white noise | mean 0.7275 m against the expected 0.7216 m ± 0.0117, KS 0.0251, model engine | KS under 0.0617 | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
+| RTL at offsets | 30 packets at up to 40 ppm through the RTL, equal to the model in every result register and CIR word; 16 of 20 ranging packets within 0.3 ns, 10 of 10 early-energy packets flagged, `RES_FREQ` within 16 LSB in 30 of 30 | bit-exact | `make accuracy ACC_PPM_MAX=40 ACC_KINDS=ranging,early ACC_COUNTS=ranging=20,early=10` |
+| Coverage | lines 1,001 of 1,104 (90.67%), branches 1,336 of 1,352 (98.82%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 80 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
-| Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived; m08 was measured separately after its row moved to a top-level case, the other 29 rows in one run | every row killed or proved, at most two waived | `make mutants` |
-| CI time | on 6 cores about 57 minutes (lint and elab 36 s, test 761 s, coverage 864 s, formal 68 s, mutants 1,676 s); on 2 cores lint, elab, test and coverage took 48 minutes and the rest was not run | near 30 minutes on 8 cores, well inside 2 hours on 2 (**miss**) | `.ci/run` steps |
+| Mutation check | 26 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived, m11 survived; m25 was run before its row followed its moved line and is not counted | every row killed or proved, at most two waived (**miss**) | `make mutants` |
+| Reset from X, gate level | passes, 425 checks: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known in every one of 400 cycles after reset and 18 APB reads known and at their reset values, on the unit netlists of `cuwb_fe`, `cuwb_sfd`, `cuwb_sts_feed` and `cuwb_csr` of the previous revision with the other units' outputs held at zero, not on the whole block | every control output known after reset | `make gls-reset GLS_UNITS=1` |
+| One top-level case on a netlist | not run, see the known issues | passes | `make gls-top` |
+| CI time | on 8 cores of a shared machine: lint and elab 40 s, test 938 s, coverage 291 s, formal 187 s, mutants 1,047 s, about 41 minutes in all; the coverage, formal and mutant steps were rerun by hand in the same clean clone after one case was added; on 2 cores lint and elab 36 s and test 2,183 s, the rest not finished when this revision landed | near 30 minutes on 8 cores, well inside 2 hours on 2 (**miss**) | `.ci/run` steps |
 
-Synthesis with the OpenROAD flow on ASAP7 at the slow corner (2,003 ps), each
-unit on its own (`make synth SYN_DESIGN=cuwb_<unit>`), on an earlier
-revision of the RTL: before the frequency sweep and carrier loop, the fold
-register files, the tap-pair search and the split of `cuwb_seg_comb`. Slack is
-from the synthesized netlist before placement, with ideal clocks and no
-wires. These runs have not been repeated on this revision.
+Synthesis with the OpenROAD flow on ASAP7, each unit on its own at the
+constraints of `syn/constraint.sdc` (`make synth SYN_DESIGN=cuwb_<unit>`).
+Slack is from the synthesized netlist before placement, with ideal clocks and
+no wires. Setup is the worst over register and output endpoints, and hold is
+given at register endpoints. Every unit shows about -22 ps (WC) and -66 ps
+(BC) of hold at its output ports, because before placement the launching
+flops have no clock-tree delay while the port constraint carries 60 ps of it,
+so output hold is left to the layout. The revision column says which RTL was
+synthesized: `cuwb_fe` and `cuwb_sts_feed` are unchanged since, while this
+revision changes the SFD matcher, the first-path freeze and two register
+fields after the runs of `cuwb_sfd`, `cuwb_fp` and `cuwb_csr`.
 
-| Unit | Cells | Area (um2) | Flops | Worst setup slack (ps) |
-|---|---|---|---|---|
-| cuwb_fe | 63,695 | 9,924 | 4,921 | 123 |
-| cuwb_acq | 450,205 | 62,045 | 69,793 | 364 |
-| cuwb_sfd | 39,040 | 7,540 | 5,572 | 318 |
-| cuwb_sts_feed | 5,602 | 761 | 864 | 260 |
-| cuwb_sts_corr | 220,215 | 27,424 | 28,121 | 773 |
-| cuwb_seg_comb | 89,039 | 13,814 | 10,868 | 388 |
-| cuwb_fp | 81,371 | 9,820 | 7,292 | 346 |
-| cuwb_csr | 12,336 | 1,646 | 1,829 | 610 |
+| Unit | Revision | Cells | Area (um2) | Flops | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
+|---|---|---|---|---|---|---|---|---|
+| cuwb_fe | this | 64,991 | 10,061 | 4,955 | 133.2 | 40.9 | 690.2 | -15.8 |
+| cuwb_sts_feed | this | 5,602 | 761 | 864 | 179.9 | 55.0 | 453.6 | 17.2 |
+| cuwb_sfd | previous | 39,040 | 7,540 | 5,564 | 178.2 | 53.8 | 734.1 | -1.5 |
+| cuwb_fp | previous | 206,487 | 23,904 | 12,705 | 269.8 | 54.7 | 781.0 | 17.0 |
+| cuwb_csr | previous | 12,548 | 1,676 | 1,879 | 467.7 | 73.7 | 588.9 | 26.3 |
 
-The whole block of that revision, synthesized flat (`make synth`), had
-890,798 cells, 124,003 um2 and 125,845 sequential cells, with a worst setup
-slack of +367 ps and a worst hold slack of +13 ps at the slow corner before
-placement.
+`cuwb_fe` missed setup at the slow corner by 44.3 ps on the previous
+revision, from the configuration port through the shift of the DC
+accumulator and its add, so the shift is now taken from a register. The two
+negative hold figures at the fast corner are flop to register-file macro
+inputs (`wdata_in`, `wen_in`), left to the hold repair of the layout.
+`cuwb_acq`, `cuwb_sts_corr` and `cuwb_seg_comb` were not synthesized at full
+size on this revision, and the flat run of the whole block (`make synth`) was
+stopped in technology mapping after 1 h 53 min on the shared machine. An
+earlier revision, before the frequency sweep, the carrier loop and the
+tap-pair search, had 450,205 cells in `cuwb_acq`, 220,215 in `cuwb_sts_corr`,
+89,039 in `cuwb_seg_comb` and 890,798 for the whole block.
 
 Layout (`make pnr`) runs the stock flow on one unit at a time from
-`syn/config.mk` and `syn/constraint.sdc`. Only the small units are laid out,
-whole, on this revision, and slack at each corner comes from the routed
-design with extracted parasitics. The other units exceed what routes on this machine
-and have no reduced-size parameters yet.
+`syn/config.mk` and `syn/constraint.sdc`, and slack at each corner comes from
+the routed design with extracted parasitics.
 
 | Unit | Cells after synthesis | Area (um2) | Util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
 | cuwb_sts_feed | 5,602 | 829 | 0.44 | 180.1 | 14.3 | 506.8 | 13.1 | 0 | 0 |
 
-`cuwb_sts_feed` was laid out whole (`make pnr PNR_UNITS=cuwb_sts_feed`),
-with every net routed, no router DRC violation and positive slack at both
-corners. `cuwb_csr` stopped in clock-tree synthesis in both attempts (see the
-known issues), and the layout of `cuwb_sfd` was started but not finished.
+`cuwb_sts_feed` was laid out whole (`make pnr PNR_UNITS=cuwb_sts_feed`) on
+the previous revision, whose RTL of that unit is unchanged, with every net
+routed, no router DRC violation and positive slack at both corners.
+`cuwb_csr` stopped in clock-tree synthesis in both attempts, and `cuwb_sfd`
+did not finish in two attempts (see the known issues).
+
+Units past 40,000 cells are laid out at reduced sizes, which are parameters
+of each unit's top module set by `PNR_PARAMS_<unit>` in `syn/config.mk`.
+`make pnr` applies them, and `make synth SYN_DESIGN=<unit> SYN_REDUCED=1`
+synthesizes a unit at the same sizes. At the slow corner, before placement,
+on the previous revision with the size parameters:
+
+| Unit | Layout sizes (full size) | Cells | Area (um2) | Flops | Worst setup slack (ps) |
+|---|---|---|---|---|---|
+| cuwb_acq | LANES 4 (64), SYMBOL_MAX 64 (1,024) | 87,886 | 11,958 | 11,919 | -18.5 |
+| cuwb_sts_corr | LANES 4 (32) | 27,797 | 3,548 | 3,993 | 857.8 |
+| cuwb_fp | SPAN 32 (256), BINS 16 (64) | 35,713 | 4,295 | 2,890 | 256.4 |
+
+The `cuwb_acq` figure predates the fix of its worst path (the NCO command
+increment, now precomputed), after which the reduced unit met setup with
++102.6 ps. `cuwb_fe` and `cuwb_seg_comb` have no layout sizes, because their
+cells are fixed-width arithmetic that no size reduces, and `cuwb_acq` stays
+above 60,000 cells at any lane count, because its carrier loop keeps its full
+width. None of the reduced units has been laid out.
 
 ## Known issues
 
@@ -183,9 +215,20 @@ failing.
   pass of the block just before the SFD can complete after the match and is
   not used (design review 33), about 15% of SFD positions at length 127 and
   spread 4. No case covers it.
-- Use case 1 with offsets up to 40 ppm is measured with the model engine
-  only, and no offset population has run through the RTL engine at full
-  count.
+- Use case 1 at up to 40 ppm misses its target after two attempts:
+  1,140 of 1,277 packets within 0.3 ns (89.27%, model engine, a stopped
+  partial count that cannot reach 95% at 2,000). Of the 137 misses, 84 lie
+  between 0.3 and 1 ns, 6 lie further off and 47 end without a first path
+  or a result. Those follow an SFD match on a wrong symbol or end with no
+  match at all, which the carrier loop item below and the SFD matcher items
+  explain. Only 30 offset packets
+  have run through the RTL engine, all bit-exact with the model.
+- Use case 3 at up to 40 ppm was started on this revision but not finished,
+  so its figures are the 0 ppm samples of 1,000 packets of each kind on the
+  previous revision. A first slice at up to 40 ppm on the previous revision
+  (300 of each kind) gave 94.33% with the interferer and 95.33% with
+  saturation bursts, where most misses were false SFD matches inside the
+  preamble, the fault that the class test of the SFD matcher addresses.
 - Acquisition at 40 ppm and the lowest SNR of the requirements confirms
   within the 408-symbol preamble of the half-turn search in about 97.6% of
   packets (93.4% with the offset in the last bin), from a Monte Carlo of the
@@ -246,33 +289,52 @@ failing.
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). The
   strongest-lag list and the peak search of `cuwb_acq_peak` compare 39-bit
-  powers in one stage.
-- Synthesis (`make synth`) has not been repeated on this revision, which adds
-  the sweep and carrier loop, the fold register files, the tap-pair array
-  (about 5,600 flops) and the edge-tap subtract.
+  powers in one stage, and `cuwb_fp` compares nine kept block ends of 26 bits
+  with the RMARKER in one stage at the SFD match.
+- Synthesis of `cuwb_acq`, `cuwb_sts_corr` and `cuwb_seg_comb` at full size
+  and of the whole block has not been repeated on this revision, and
+  `cuwb_sfd`, `cuwb_fp` and `cuwb_csr` were synthesized on the previous one.
+  The flat run did not finish technology mapping in 1 h 53 min on the shared
+  machine.
 - The layout of `cuwb_csr` stops in clock-tree synthesis after two attempts:
   inputs captured straight into result flops need more hold buffers than the
-  flow allows, and the worst hold slack left is -11.7 ps. `cuwb_sfd` was not
-  laid out to the end, the units above 50,000 cells have no reduced-size
-  parameters and are not laid out, and no gate-level simulation of a netlist
-  has been run.
+  flow allows, and the worst hold slack left is -11.7 ps. `cuwb_sfd` did not
+  finish in two attempts. The second, on the previous revision, was stopped
+  in detailed routing at 40% of its first iteration after 55 minutes (1,277
+  violations open, 9.7 GB) to free the machine. No reduced unit has been laid
+  out, `cuwb_acq` stays near 88,000 cells at its layout sizes, and `cuwb_fe`
+  and `cuwb_seg_comb` have no layout sizes. Laying out their submodules one
+  by one (`cuwb_fe_nbi_det` synthesizes alone to 29,177 cells) has not been
+  tried.
+- The reset check from X (`make gls-reset`) ran on the unit netlists of the
+  four units that drive the control outputs, with the other units' outputs
+  held at zero, because no whole-block netlist was available. `make gls-top`
+  has not run on any netlist. The whole block would need about 16 hours in
+  Icarus, from about 3 cycles per second on a 122,000-cell stand-in, and the
+  model has no reduced sizes to compare a reduced netlist with.
+- Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level
+  testbenches test for X with a reduction XOR.
 - The interferer-detected cover point of `make coverage` is read from the
   model's notch trace on the same stimulus, not from `RES_NBI`.
 - `cuwb_acq_vangle` repeats the sequential angle CORDIC of
   `cuwb_fe_nbi_cordic` behind its own input scaling, and the unit testbench
   package repeats the random-number class of the top-level testbench. One
-  module and one class should serve both.
+  module and one class should serve both. In `cuwb_acq_peak` the scaled
+  comparison of the confirmation test repeats the pipeline of the detection
+  test and could be one submodule instantiated twice.
 - `scripts/mutants.py` now draws with simpler rules than the ones that drew
   the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
   reproduce those rows. Later draws only add rows.
-- `.ci/run` took about 57 minutes on 6 cores of this machine, shared with a
-  layout run, against the 30-minute aim. It was timed step by step: the
-  coverage report was rerun after its aligner waivers were removed, and
-  formal and mutants ran after that. On 2 cores lint, elab, test and
-  coverage alone took 48 minutes, and mutants at that rate would take the
-  whole run past the two-hour limit. Every top-level mutant row builds the
-  whole testbench at `-O2`, and `make coverage` runs the top-level suite a
-  second time.
+- Mutation row m11 (the flush reset of the imaginary low total of the SFD
+  reference) survives its test `los_l31_d4_seg1` since the class test of the
+  SFD matcher, so `make mutants` fails until the row names a test that kills
+  it. Row m25 was moved to its new line after the run above.
+- `.ci/run` took about 41 minutes on 8 cores of a machine shared with the
+  accuracy runs, against the 30-minute aim, and its 2-core run did not finish
+  before this revision landed. The test step alone took 938 s on 8 cores
+  and 2,183 s on 2 cores. `make test` now builds its testbenches with
+  coverage and `make coverage` reuses that data, and mutant builds go
+  through `ccache`.
 - The acquisition unit testbench does not catch mutant m08 (the snapshot of
   the qualification sum taken in every cycle but the pass start), so its row
   runs the top-level case `los_l31_d4_seg1`, which does.
