@@ -187,7 +187,7 @@ the last column names the test or run that covers it or says that none does.
    * - 34
      - A match and an abort in the same cycle have no stated order, and the slip text describes a match after an abort, which cannot happen because ``cuwb_sfd`` stays idle after an abort until the next arm.
      - low
-     - Not changed in this revision. The RTL and the model both drop a match in the abort cycle, so nothing is fixed. The text is to be tightened.
+     - The SFD chapter now states that a match or timeout due in the abort cycle is dropped and that the unit stays idle until the next arm, which the RTL and the model both did already. The timestamp text no longer describes a match after an abort.
      - ``mp_l31_d4_abort_done`` step ``abort:match`` (``make test-top``)
    * - 35
      - Under a clock offset the despread preamble fades between aligner slips and jumps back at each slip. A window of faded symbols followed by recovered ones passes the correlation test for a pattern whose +1 elements lie late, so in 7 of about 208 use case 3 packets at up to 40 ppm the SFD matched 112 to 221 symbols inside the preamble and the packet ended with NO_FP and INCONSISTENT.

@@ -337,8 +337,8 @@ Timestamp
       U      = (SEG_COUNT_M1 + 1) * SEG_LEN
 
    ``W0`` is ``i_feed_evt.win_base``. ``slip`` is ``i_fe_evt.slip`` in
-   cycle ``M`` of the preamble result, the latest such cycle if an ``abort``
-   came between two matches, and zero without a match since ``arm``. It
+   cycle ``M`` of the preamble result, and zero without a match since
+   ``arm``. It
    converts the aligned index at the RMARKER to the ADC index.
    ``frac_sum`` and ``frac_rmarker`` are taken from ``i_feed_evt``, which
    holds them from before the first STS tap. ``ft`` is the aligner

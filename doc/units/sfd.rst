@@ -350,7 +350,9 @@ Arm, abort and idle
 enters the idle state. Both stop every pass and pipeline at once, with no
 further RAM write, ``o_sym`` or ``o_cir`` beat from the next cycle, so
 ``o_evt.idle`` is high in the cycle after an ``abort``. Neither raises
-``match`` or ``timeout``. ``o_evt.idle`` is low in the wait, search and
+``match`` or ``timeout``, and a match or timeout due in the cycle of an
+``abort`` is dropped. After an ``abort`` the unit stays idle until the next
+``arm``. ``o_evt.idle`` is low in the wait, search and
 finish states. The preamble CIR memory is not cleared.
 
 Timing summary
