@@ -17,6 +17,8 @@ SFD_MAX = 64
 PULSE_ROLLOFF = 0.8
 PULSE_HALF_CHIPS = 8
 
+FIXTURE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
+
 ADC_MAX = 127
 ADC_MIN = -128
 
@@ -84,6 +86,7 @@ DEFAULTS = {
     "sat_len": 64,
     "sat_db": 10.0,
     "code_table": "",
+    "code_file": "",
     "sfd_table": "",
 }
 
@@ -196,6 +199,16 @@ def make_code(length, zeros, rng):
 # tables drawn by the testbench, one character per element
 def parse_table(text):
     return np.array([{"+": 1, "-": -1, "0": 0}[c] for c in text], dtype=np.int64)
+
+
+# a code from a standard, kept in the fixtures with its citation in comments
+def read_code_file(name, length):
+    with open(os.path.join(FIXTURE_DIR, name)) as handle:
+        text = "".join(line.split("#", 1)[0].strip() for line in handle)
+    code = parse_table(text)
+    if len(code) != length:
+        raise ValueError(f"{name} holds {len(code)} elements, code_len is {length}")
+    return code
 
 
 def sfd_sidelobe(pattern, lead=64, trail=64):
@@ -417,7 +430,9 @@ def generate(case, seed=None):
         case = dict(case, seed=seed)
     rng = streams(case["seed"])
 
-    if case["code_table"]:
+    if case["code_file"]:
+        code = read_code_file(case["code_file"], case["code_len"])
+    elif case["code_table"]:
         code = parse_table(case["code_table"])
     else:
         code = make_code(case["code_len"], case["code_zeros"], rng["code"])
