@@ -37,7 +37,7 @@ with ``N passed, N failed``.
      - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse
    * - ``cuwb_fp``
      - ``make test-unit-fp``
-     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, a weak path ahead of the peak, noise only
+     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, a weak path ahead of the peak, noise only
    * - Register header
      - part of ``make test-top``
      - ``sw/cuwb_regs.h`` against the register map and against values read back through APB
@@ -91,6 +91,48 @@ running at the match. Where the preamble
 meets the limit of the interface specification, the scoreboard also checks
 ``RES_FREQ`` against the channel's offset within the tolerance given there.
 
+Three cases take the short-SFD limit of the preamble first path. Each SFD
+starts exactly at the end of a block, and the confirmed lag ``q`` is 59. The
+result of that block's pass is ready after the last lag of the pass (the
+table of pass timing in the acquisition chapter), the accumulation (12
+cycles) and the evaluation (37 cycles). The match comes
+``(K-1)*L*D + D*(L-1) + 58 + q/2`` cycles after the block boundary, so the
+result is late and must not be used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - L, D, K
+     - Preamble
+     - Result ready (cycles)
+     - Match (cycles)
+     - Preamble first path
+   * - ``mp_l127_d1_tern_i9_sfd4_fallback``
+     - 127, 1, 4
+     - 48 symbols
+     - 819
+     - 594
+     - from the block before, consistent
+   * - ``mp_l127_d1_tern_i9_sfd4_pre_none``
+     - 127, 1, 4
+     - 40 symbols
+     - 819
+     - 594
+     - ``PRE_NONE``, INCONSISTENT expected
+   * - ``mp_l127_d4_tern_i9_sfd5_pre_none``
+     - 127, 4, 5
+     - 40 symbols
+     - 2,718
+     - 2,623
+     - ``PRE_NONE``, INCONSISTENT expected
+
+With a 40-symbol preamble the late pass is the reference block and the only
+pass. No result is eligible, ``PRE_NONE`` is set and the STS window is placed
+by the peak, 22 taps (D 1) or 29 taps (D 4) behind the first path, which that
+pass had found. The two cases at D 1 share the channel seed and differ only in
+the preamble length.
+
 Random packets
 --------------
 
@@ -137,8 +179,10 @@ code index 1 of the length-31 ternary codes of IEEE Std 802.15.4-2011, clause
 is perfect, so 52, 91 and 124 are built from the perfect sequences of length 4
 (``+++-``), 7, 13 and 31. A cyclic shift, a decimation by a unit and a sign
 change are drawn on top. Every drawn ternary code is checked for ideal
-periodic autocorrelation before it is written. The m-sequence codes of the
-directed cases are kept.
+periodic autocorrelation before it is written. Most directed cases keep
+m-sequence codes. ``mp_l31_d4_tern_i3`` and the short-SFD cases use code
+index 3 of length 31 and code index 9 of length 127 of the same clause, read
+from ``dv/tests/fixtures`` through the ``code_file`` key of the channel model.
 
 The checked packet may end in any way. The model decides the expected events,
 status and result registers, and the CIR memories are compared word for word
