@@ -954,6 +954,78 @@ module tb_fp;
     finish(name, before_passed, before_failed);
   endtask
 
+  // LG of the power code, from the code and table of the chapter
+  function automatic int log_code(longint unsigned x);
+    int top = 0;
+    int exponent = 0;
+    int mantissa = int'(x);
+    int index;
+    if (x >= 1024) begin
+      while ((x >> (top + 1)) != 0) top++;
+      exponent = top - 9;
+      mantissa = int'(x >> (top - 10)) - 1024;
+    end
+    index = mantissa >> 4;
+    return 64 * exponent + int'($floor(64.0 * $ln(1.0 + (2.0 * index + 1.0) / 128.0) / $ln(2.0) + 0.5));
+  endfunction
+
+  // position in 1/64 tap of a first path on edge tap 0 or 255
+  function automatic int edge_position(cir_shape shape, int tap, output bit clamped, output int offset);
+    int la;
+    int lb = log_code(shape.pow[tap]);
+    int lc;
+    int den;
+    int mag;
+    if (tap == 0) begin
+      lc = log_code(shape.pow[1]);
+      la = 2 * lb - lc - 223;
+    end else begin
+      la = log_code(shape.pow[tap - 1]);
+      lc = 2 * lb - la - 223;
+    end
+    clamped = la > lb || lc > lb;
+    den = 2 * lb - la - lc;
+    mag = lc > la ? lc - la : la - lc;
+    offset = clamped ? 32 : den == 0 ? 0 : (64 * mag + den) / (2 * den);
+    if (lc >= la) return 64 * tap + offset;
+    return 64 * tap - offset < 0 ? 0 : 64 * tap - offset;
+  endfunction
+
+  // A strong path on an edge tap with its inner neighbour 1/ratio of it. A
+  // ratio of 5 puts the missing neighbour between the two taps, 40 puts it
+  // above the edge tap.
+  task automatic edge_case(string name, int unsigned seed, int tap, int ratio, bit expect_clamp);
+    fp_schedule plan = new();
+    fp_config cfg = new();
+    cir_shape shape;
+    int before_passed = sb.passed;
+    int before_failed = sb.failed;
+    int inner = tap == 0 ? 1 : tap - 1;
+    int position;
+    int offset;
+    bit clamped;
+    start(name, seed, cfg);
+
+    shape = new(NTAP);
+    shape.noise(random, 2.0 ** random.range(8, 30));
+    shape.pow[tap] = longint'(shape.mean * 1.0e4 * (1.0 + 0.2 * random.uniform()));
+    shape.pow[inner] = shape.pow[tap] / ratio;
+    position = edge_position(shape, tap, clamped, offset);
+    sb.check(clamped == expect_clamp && offset > 0 && (tap == 0) == (position == 0),
+             $sformatf("edge setup: tap %0d clamped %0d offset %0d position %0d", tap, clamped, offset, position));
+
+    plan.idle(8);
+    plan.mark_confirm(plan.now(), random.range(0, cfg.sym_smp() - 1));
+    plan.mark_match(plan.now() + 4, random.range(-128, 127), random.range(0, (1 << 25) - 1));
+    plan.idle(10);
+    void'(add_sts_pass(plan, shape, 0));
+    env.run(plan);
+    sb.check(!env.expected.no_fp && 64 * env.expected.fp_tap + env.expected.fp_frac == position,
+             $sformatf("model first path %0d.%0d, edge rule %0d.%0d", env.expected.fp_tap, env.expected.fp_frac,
+                       position / 64, position % 64));
+    finish(name, before_passed, before_failed);
+  endtask
+
   initial begin
     fp_config cfg;
     int unsigned seed = 1;
@@ -973,6 +1045,12 @@ module tb_fp;
     packet("weak_30_ahead_b", seed + 4, cfg, 3);
     for (int k = 0; k < 4; k++) packet($sformatf("noise_only_%0d", k), seed + 5 + k, cfg, 4);
     packet("full_scale", seed + 10, cfg, 5);
+
+    // edge taps of the interpolation, at the limit of tap 0 and at the clamp
+    edge_case("edge_limit_tap0", seed + 11, 0, 5, 1'b0);
+    edge_case("edge_clamp_tap0", seed + 12, 0, 40, 1'b1);
+    edge_case("edge_inside_tap255", seed + 13, NTAP - 1, 5, 1'b0);
+    edge_case("edge_clamp_tap255", seed + 14, NTAP - 1, 40, 1'b1);
 
     // freeze at the match and the wait for a pass
     for (int k = 0; k < 9; k++) freeze_case($sformatf("freeze_%0d", k), seed + 20 + k, k);
