@@ -954,7 +954,7 @@ module tb_fp;
     finish(name, before_passed, before_failed);
   endtask
 
-  // LG of the power code, from the code and table of the chapter
+  // log2 code of a tap power
   function automatic int log_code(longint unsigned x);
     int top = 0;
     int exponent = 0;
