@@ -151,6 +151,20 @@ Wrapper modules named ``<id>_*.sv`` beside the proof are copied into that
 folder, so the proof can read them by name. A waiver is a sentence that gives
 the reason.
 
+A reset row is killed only by a stimulus in which the register holds another
+value when the reset or flush should clear it. The testbench starts every flop
+at a value drawn from the case seed, so a single packet after reset shows such
+a bug only by chance. Row m11 keeps the imaginary low half of the running SFD
+total at a flush, and its case ``los_l31_d4_sfd_timeout_weak_ref`` therefore
+holds two searches in one packet. The first search, on a decoy preamble, ends
+in an SFD timeout and leaves a total behind. The second matches on a reference
+of ten preamble symbols at an ADC level of 2 LSB, about 7,400 in magnitude,
+which a kept total of up to 65,535 in the imaginary part turns away from the
+SFD symbols. At the default ADC level of 24 LSB a preamble symbol despreads to
+about 8,000 in magnitude. The 16-symbol reference of ``los_l31_d4_sfd_timeout``
+is then about 127,000, which the kept total turns by less than the 60 degrees
+that a threshold of 0.5 allows, so the row survives that case.
+
 Drawing rows
 ------------
 
