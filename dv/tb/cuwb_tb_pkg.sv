@@ -1,5 +1,7 @@
 package cuwb_tb_pkg;
 
+  import cuwb_dv_pkg::*;
+
   // register values widen into the 64-bit scoreboard compares
   /* verilator lint_off WIDTHEXPAND */
 
@@ -172,27 +174,9 @@ package cuwb_tb_pkg;
     end
   endfunction
 
-  class tb_random;
-    local int unsigned state;
-
+  class tb_random extends dv_random;
     function new(int unsigned seed);
-      state = seed ^ 32'h9E37_79B9;
-      if (state == 0) state = 1;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(next() % unsigned'(hi - lo + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return (next() % 100) < unsigned'(percent);
+      super.new(seed ^ 32'h9E37_79B9);
     endfunction
   endclass
 
@@ -234,6 +218,12 @@ package cuwb_tb_pkg;
     bit sts_last[$];
     string truth[string];
 
+    local function int open_input(string path);
+      int fd = $fopen(path, "r");
+      if (fd == 0) $display("ERROR cannot open %s", path);
+      return fd;
+    endfunction
+
     function bit load();
       int fd;
       string line;
@@ -244,11 +234,8 @@ package cuwb_tb_pkg;
       int i0, q0, i1, q1, sat, gain;
 
       // knobs
-      fd = $fopen(case_file, "r");
-      if (fd == 0) begin
-        $display("ERROR cannot open case file %s", case_file);
-        return 0;
-      end
+      fd = open_input(case_file);
+      if (fd == 0) return 0;
       while ($fgets(line, fd) != 0) begin
         if ($sscanf(line, "%s %s", key, value) != 2) continue;
         if (key == "sts_stall_pct") sts_stall_pct = value.atoi();
@@ -271,11 +258,8 @@ package cuwb_tb_pkg;
       $fclose(fd);
 
       // register writes
-      fd = $fopen({stim_dir, "/regs.txt"}, "r");
-      if (fd == 0) begin
-        $display("ERROR cannot open %s/regs.txt", stim_dir);
-        return 0;
-      end
+      fd = open_input({stim_dir, "/regs.txt"});
+      if (fd == 0) return 0;
       while ($fgets(line, fd) != 0) begin
         if ($sscanf(line, "%h %h", addr, data) != 2) continue;
         reg_addr.push_back(addr);
@@ -284,11 +268,8 @@ package cuwb_tb_pkg;
       $fclose(fd);
 
       // adc pairs
-      fd = $fopen({stim_dir, "/adc.txt"}, "r");
-      if (fd == 0) begin
-        $display("ERROR cannot open %s/adc.txt", stim_dir);
-        return 0;
-      end
+      fd = open_input({stim_dir, "/adc.txt"});
+      if (fd == 0) return 0;
       while ($fgets(line, fd) != 0) begin
         if ($sscanf(line, "%d %d %d %d %d %d", i0, q0, i1, q1, sat, gain) != 6) continue;
         adc_i0.push_back(byte'(i0));
@@ -301,11 +282,8 @@ package cuwb_tb_pkg;
       $fclose(fd);
 
       // polarity beats
-      fd = $fopen({stim_dir, "/sts.txt"}, "r");
-      if (fd == 0) begin
-        $display("ERROR cannot open %s/sts.txt", stim_dir);
-        return 0;
-      end
+      fd = open_input({stim_dir, "/sts.txt"});
+      if (fd == 0) return 0;
       while ($fgets(line, fd) != 0) begin
         if ($sscanf(line, "%h %d", data, i0) != 2) continue;
         sts_data.push_back(data);
@@ -314,11 +292,8 @@ package cuwb_tb_pkg;
       $fclose(fd);
 
       // truth
-      fd = $fopen({stim_dir, "/truth.txt"}, "r");
-      if (fd == 0) begin
-        $display("ERROR cannot open %s/truth.txt", stim_dir);
-        return 0;
-      end
+      fd = open_input({stim_dir, "/truth.txt"});
+      if (fd == 0) return 0;
       while ($fgets(line, fd) != 0) begin
         if ($sscanf(line, "%s %s", key, value) == 2) truth[key] = value;
       end

@@ -15,7 +15,7 @@ TB_OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 TB_RTL_F ?= rtl/cuwb.f
-TB_SRC := dv/tb/cuwb_tb_if.sv dv/tb/cuwb_tb_pkg.sv dv/tb/cuwb_tb.sv dv/tb/cuwb_tb_fp_freeze.sv
+TB_SRC := dv/tb/cuwb_tb_if.sv dv/common/cuwb_dv_pkg.sv dv/tb/cuwb_tb_pkg.sv dv/tb/cuwb_tb.sv dv/tb/cuwb_tb_fp_freeze.sv
 TB_SRC += $(patsubst $(TB_ROOT)/%,%,$(sort $(wildcard $(TB_ROOT)/dv/formal/cuwb_sva_*.sv $(TB_ROOT)/dv/formal/cuwb_bind_*.sv)))
 TB_DEPS := $(addprefix $(TB_ROOT)/,$(TB_SRC) $(TB_RTL_F)) $(wildcard $(TB_ROOT)/dv/tb/*.svh) \
   $(wildcard $(addprefix $(TB_ROOT)/,$(shell cd $(TB_ROOT) && cat $(TB_RTL_F) rtl/*/*.f 2>/dev/null | grep '\.sv$$')))

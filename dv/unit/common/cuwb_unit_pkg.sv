@@ -1,44 +1,10 @@
 package cuwb_unit_pkg;
 
-  // xorshift32, so that a seed gives the same stimulus on every simulator
-  class rng;
-    local int unsigned state;
+  import cuwb_dv_pkg::*;
 
+  class rng extends dv_random;
     function new(int unsigned seed);
-      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
-      if (state == 0) state = 1;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int lo, int hi);
-      return lo + int'(next() % unsigned'(hi - lo + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return (next() % 100) < unsigned'(percent);
-    endfunction
-
-    function bit chance_permille(int permille);
-      return (next() % 1000) < unsigned'(permille);
-    endfunction
-
-    function bit chance_per_10000(int parts);
-      return (next() % 10000) < unsigned'(parts);
-    endfunction
-
-    function real uniform();
-      return (real'(next()) + 1.0) / 4294967297.0;
-    endfunction
-
-    // sum of four uniforms, close enough to a unit normal for channel noise
-    function real gauss();
-      return (uniform() + uniform() + uniform() + uniform() - 2.0) * 1.732;
+      super.new(seed * 32'h9E37_79B9 + 32'h7F4A_7C15);
     endfunction
   endclass
 
