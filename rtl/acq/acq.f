@@ -3,6 +3,7 @@ rtl/acq/cuwb_acq_rot.sv
 rtl/acq/cuwb_acq_fold.sv
 rtl/acq/cuwb_acq_corr.sv
 rtl/acq/cuwb_acq_pow.sv
+rtl/acq/cuwb_acq_ratio.sv
 rtl/acq/cuwb_acq_peak.sv
 rtl/acq/cuwb_acq_qual.sv
 rtl/acq/cuwb_acq_ctl.sv

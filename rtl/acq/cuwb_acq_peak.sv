@@ -5,7 +5,6 @@ module cuwb_acq_peak
     localparam int SUM_W = ACQ_POW_W + LAG_W,
     localparam int LOW_W = 24,
     localparam int HIGH_W = SUM_W - LOW_W,
-    localparam int HALF_W = 12,
     localparam int WIN_HALF = 3,
     localparam int WIN_LEN = 2 * WIN_HALF + 1,
     localparam int REPLAY = 2 * WIN_HALF,
@@ -88,14 +87,11 @@ module cuwb_acq_peak
   logic [SUM_W-1:0] off_sum;
   logic [5:0] scale_r;
   logic [LOW_W-1:0] off_scaled_r;
-  pow_t peak_shift_r;
-  logic [LOW_W-1:0] peak_scaled_r;
-  logic [HALF_W+7:0] right_low_r;
-  logic [HALF_W+7:0] right_high_r;
-  logic [HALF_W+LAG_W-1:0] left_low_r;
-  logic [HALF_W+LAG_W-1:0] left_high_r;
-  logic [LOW_W+7:0] right_r;
-  logic [LOW_W+LAG_W-1:0] left_r;
+  logic step_shift;
+  logic step_clamp;
+  logic step_left;
+  logic step_right;
+  logic step_compare;
 
   logic replay;
   logic shift_en;
@@ -117,18 +113,16 @@ module cuwb_acq_peak
   logic [LAG_W-1:0] win_lag_r;
   logic at_cand_r;
   pow_t cand_pow_r;
-
-  pow_t conf_shift_r;
-  logic [LOW_W-1:0] conf_scaled_r;
-  logic [HALF_W+7:0] conf_right_low_r;
-  logic [HALF_W+7:0] conf_right_high_r;
-  logic [HALF_W+LAG_W-1:0] conf_left_low_r;
-  logic [HALF_W+LAG_W-1:0] conf_left_high_r;
-  logic [LOW_W+7:0] conf_right_r;
-  logic [LOW_W+LAG_W-1:0] conf_left_r;
+  pow_t conf_pow;
 
   assign off_count = LAG_W'(i_sym_smp - (LAG_W + 1)'(WIN_LEN));
   assign off_sum   = {acc_high_r, acc_low_r};
+
+  assign step_shift = fin_r && step_r == STEP_SHIFT;
+  assign step_clamp = fin_r && step_r == STEP_CLAMP;
+  assign step_left = fin_r && step_r == STEP_LEFT;
+  assign step_right = fin_r && step_r == STEP_RIGHT;
+  assign step_compare = fin_r && step_r == STEP_CMP;
 
   // step counter
   always_ff @(posedge i_clk) begin
@@ -351,8 +345,6 @@ module cuwb_acq_peak
     if (win_take_r && (win_first_r || !win_used_r || win_in_pow_r > win_pow_r)) begin
       win_pow_r <= win_in_pow_r;
       win_lag_r <= win_in_lag_r;
-    end else if (win_first_r) begin
-      win_pow_r <= '0;
     end
   end
 
@@ -369,57 +361,47 @@ module cuwb_acq_peak
   end
 
   always_ff @(posedge i_clk) begin
-    if (fin_r && step_r == STEP_SHIFT) begin
+    if (step_shift) begin
       off_scaled_r <= LOW_W'(off_sum >> scale_r);
-      peak_shift_r <= peak_pow_r >> scale_r;
-      conf_shift_r <= ((i_lag_tol == '0) ? cand_pow_r : win_pow_r) >> scale_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (fin_r && step_r == STEP_CLAMP) begin
-      peak_scaled_r <= (peak_shift_r[ACQ_POW_W-1:LOW_W] != '0) ? '1 : peak_shift_r[LOW_W-1:0];
-      right_low_r   <= off_scaled_r[HALF_W-1:0] * i_det_factor;
-      right_high_r  <= off_scaled_r[LOW_W-1:HALF_W] * i_det_factor;
-    end
-  end
+  // detection and candidate tests
+  assign conf_pow = (i_lag_tol == '0) ? cand_pow_r : win_pow_r;
+
+  cuwb_acq_ratio u_det_ratio (
+      .i_clk       (i_clk),
+      .i_shift     (step_shift),
+      .i_clamp     (step_clamp),
+      .i_left      (step_left),
+      .i_right     (step_right),
+      .i_compare   (step_compare),
+      .i_pow       (peak_pow_r),
+      .i_scale     (scale_r),
+      .i_off_scaled(off_scaled_r),
+      .i_off_count (off_count),
+      .i_factor    (i_det_factor),
+      .o_pass      (o_det)
+  );
+
+  cuwb_acq_ratio u_conf_ratio (
+      .i_clk       (i_clk),
+      .i_shift     (step_shift),
+      .i_clamp     (step_clamp),
+      .i_left      (step_left),
+      .i_right     (step_right),
+      .i_compare   (step_compare),
+      .i_pow       (conf_pow),
+      .i_scale     (scale_r),
+      .i_off_scaled(off_scaled_r),
+      .i_off_count (off_count),
+      .i_factor    (i_conf_factor),
+      .o_pass      (o_conf)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (fin_r && step_r == STEP_CLAMP) begin
-      conf_scaled_r <= (conf_shift_r[ACQ_POW_W-1:LOW_W] != '0) ? '1 : conf_shift_r[LOW_W-1:0];
-      conf_right_low_r <= off_scaled_r[HALF_W-1:0] * i_conf_factor;
-      conf_right_high_r <= off_scaled_r[LOW_W-1:HALF_W] * i_conf_factor;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fin_r && step_r == STEP_LEFT) begin
-      left_low_r <= peak_scaled_r[HALF_W-1:0] * off_count;
-      left_high_r <= peak_scaled_r[LOW_W-1:HALF_W] * off_count;
-      right_r <= (LOW_W + 8)'(right_low_r) + ((LOW_W + 8)'(right_high_r) << HALF_W);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fin_r && step_r == STEP_LEFT) begin
-      conf_left_low_r <= conf_scaled_r[HALF_W-1:0] * off_count;
-      conf_left_high_r <= conf_scaled_r[LOW_W-1:HALF_W] * off_count;
-      conf_right_r <= (LOW_W + 8)'(conf_right_low_r) + ((LOW_W + 8)'(conf_right_high_r) << HALF_W);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fin_r && step_r == STEP_RIGHT) begin
-      left_r <= (LOW_W + LAG_W)'(left_low_r) + ((LOW_W + LAG_W)'(left_high_r) << HALF_W);
-      conf_left_r <= (LOW_W + LAG_W)'(conf_left_low_r) + ((LOW_W + LAG_W)'(conf_left_high_r) << HALF_W);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fin_r && step_r == STEP_CMP) begin
-      o_det <= ({left_r, 4'b0} > (LOW_W + LAG_W + 4)'(right_r));
+    if (step_compare) begin
       o_lag <= peak_lag_r;
-      o_conf <= ({conf_left_r, 4'b0} > (LOW_W + LAG_W + 4)'(conf_right_r));
       o_conf_lag <= win_lag_r;
     end
   end
@@ -448,11 +430,11 @@ module cuwb_acq_peak
 
   // the window always holds the candidate lag itself
   property p_window_found;
-    @(posedge i_clk) disable iff (!i_rst_n) (fin_r && step_r == STEP_SHIFT && (LAG_W + 1)'(i_cand_lag) < i_sym_smp) |-> win_used_r;
+    @(posedge i_clk) disable iff (!i_rst_n) (step_shift && (LAG_W + 1)'(i_cand_lag) < i_sym_smp) |-> win_used_r;
   endproperty
   property p_window_lag;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (fin_r && step_r == STEP_SHIFT && win_used_r) |->
+        (step_shift && win_used_r) |->
         (win_wrap_r ? (win_lag_r >= win_low_r || win_lag_r <= win_high_r) :
                       (win_lag_r >= win_low_r && win_lag_r <= win_high_r));
   endproperty
