@@ -661,3 +661,36 @@ Timing
    ``K_m``. ``RCP`` is formed by a 25-step restoring division after ``arm``,
    and ``t * RCP`` by a serial shift-and-add multiply of one 20-bit add per
    cycle, so no stage holds a divide or a wide multiply.
+
+Size parameters
+---------------
+
+The top module takes the size parameters below. Each defaults to the size
+of the block, and everything above describes the unit at these defaults.
+Smaller values serve the layout of the unit alone (``PNR_PARAMS_cuwb_acq``
+in ``syn/config.mk``). They keep every submodule and pipeline stage but
+shrink the fold buffers, the correlator and the strongest-lag list. A unit
+built with smaller values is not simulated, because every legal
+configuration needs a longer symbol and the estimate reads eight lags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 30 42
+
+   * - Parameter
+     - Default
+     - Legal values
+     - Sets
+   * - ``LANES``
+     - 64
+     - power of two, at least 4
+     - correlator lanes and fold banks per buffer
+   * - ``SYMBOL_MAX``
+     - 1,024
+     - multiple of ``LANES``, at most 1,024
+     - longest symbol ``N`` in samples, and so the rows of each fold bank
+   * - ``STRONG``
+     - 8
+     - 2 to 8
+     - entries of the strongest-lag list of the estimate and the carrier
+       loop, and the length of the inner product ``dot``

@@ -3,6 +3,7 @@ module cuwb_acq
 #(
     parameter  int LANES = ACQ_LANES,
     parameter  int SYMBOL_MAX = SYM_SMP_MAX,
+    parameter  int STRONG = ACQ_STRONG,
     localparam int ENTRY_W = LAG_W + 1,
     localparam int PORTS = 4,
     localparam int ACQ_POW_W = 2 * (BLK_W - 1) + 1
@@ -79,8 +80,8 @@ module cuwb_acq
   logic use_ref;
   logic ref_load;
   logic q_add;
-  blk_cplx_t [ACQ_STRONG-1:0] cap;
-  pre_cplx_t [ACQ_STRONG-1:0] base;
+  blk_cplx_t [STRONG-1:0] cap;
+  pre_cplx_t [STRONG-1:0] base;
   logic dot_start;
   logic dot_busy;
   logic dot_done;
@@ -230,7 +231,9 @@ module cuwb_acq
     end
   end
 
-  cuwb_acq_strong u_strong (
+  cuwb_acq_strong #(
+      .COUNT(STRONG)
+  ) u_strong (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_kill    (kill),
@@ -248,7 +251,9 @@ module cuwb_acq
       .o_base    (base)
   );
 
-  cuwb_acq_dot u_dot (
+  cuwb_acq_dot #(
+      .COUNT(STRONG)
+  ) u_dot (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_kill (kill),
@@ -293,6 +298,10 @@ module cuwb_acq
   // the rotator shifts in two steps and the fold rows hold whole lane runs
   if (LANES < 4 || LANES != 2 ** $clog2(LANES) || SYMBOL_MAX % LANES != 0 || SYMBOL_MAX > SYM_SMP_MAX) begin : g_size_check
     $error("cuwb_acq needs a power-of-two LANES of at least 4 and SYMBOL_MAX a multiple of it up to %0d", SYM_SMP_MAX);
+  end
+
+  if (STRONG < 2 || STRONG > ACQ_STRONG) begin : g_strong_check
+    $error("cuwb_acq needs STRONG from 2 to %0d", ACQ_STRONG);
   end
 
 `ifndef SYNTHESIS

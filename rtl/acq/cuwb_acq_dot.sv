@@ -1,6 +1,7 @@
 module cuwb_acq_dot
   import cuwb_pkg::*;
 #(
+    parameter  int COUNT = ACQ_STRONG,
     localparam int ANGLE_W = 16
 ) (
     input logic i_clk,
@@ -8,8 +9,8 @@ module cuwb_acq_dot
     input logic i_kill,
 
     input logic i_start,
-    input blk_cplx_t [ACQ_STRONG-1:0] i_a,
-    input pre_cplx_t [ACQ_STRONG-1:0] i_b,
+    input blk_cplx_t [COUNT-1:0] i_a,
+    input pre_cplx_t [COUNT-1:0] i_b,
 
     output logic o_busy,
     output logic o_done,
@@ -23,7 +24,7 @@ module cuwb_acq_dot
   localparam int LOW_W = 14;
   localparam int HIGH_W = DOT_W - LOW_W;
   localparam int SHIFT_W = 5;
-  localparam int INDEX_W = $clog2(ACQ_STRONG);
+  localparam int INDEX_W = $clog2(COUNT);
   localparam int STAGES = 4;
 
   typedef struct packed {
@@ -44,8 +45,8 @@ module cuwb_acq_dot
   logic [INDEX_W:0] index_r;
   logic [STAGES-1:0] pipe_r;
 
-  blk_cplx_t [ACQ_STRONG-1:0] a_r;
-  pre_cplx_t [ACQ_STRONG-1:0] b_r;
+  blk_cplx_t [COUNT-1:0] a_r;
+  pre_cplx_t [COUNT-1:0] b_r;
   logic [BLK_W-1:0] a_or_r;
   logic [PRE_W-1:0] b_or_r;
   logic [SHIFT_W-1:0] a_shift_r;
@@ -77,7 +78,7 @@ module cuwb_acq_dot
         ST_MAC: begin
           pipe_r[0] <= 1'b1;
           index_r   <= index_r + 1'b1;
-          if (index_r == (INDEX_W + 1)'(ACQ_STRONG - 1)) begin
+          if (index_r == (INDEX_W + 1)'(COUNT - 1)) begin
             state_r <= ST_DRAIN;
           end
         end
@@ -108,7 +109,7 @@ module cuwb_acq_dot
     logic [PRE_W-1:0] b_or;
     a_or = '0;
     b_or = '0;
-    for (int i = 0; i < ACQ_STRONG; i++) begin
+    for (int i = 0; i < COUNT; i++) begin
       a_or = a_or | (a_r[i].re[BLK_W-1] ? ~a_r[i].re : a_r[i].re);
       a_or = a_or | (a_r[i].im[BLK_W-1] ? ~a_r[i].im : a_r[i].im);
       b_or = b_or | (b_r[i].re[PRE_W-1] ? ~b_r[i].re : b_r[i].re);

@@ -1,6 +1,7 @@
 module cuwb_acq_strong
   import cuwb_pkg::*;
 #(
+    parameter  int COUNT = ACQ_STRONG,
     localparam int ACQ_POW_W = 2 * (BLK_W - 1) + 1,
     localparam int KEY_SHIFT = 15,
     localparam int KEY_W = ACQ_POW_W - KEY_SHIFT
@@ -24,8 +25,8 @@ module cuwb_acq_strong
     input logic i_q_add,
 
     output logic o_done,
-    output blk_cplx_t [ACQ_STRONG-1:0] o_cap,
-    output pre_cplx_t [ACQ_STRONG-1:0] o_base
+    output blk_cplx_t [COUNT-1:0] o_cap,
+    output pre_cplx_t [COUNT-1:0] o_base
 );
 
   typedef struct packed {
@@ -35,17 +36,17 @@ module cuwb_acq_strong
     blk_cplx_t val;
   } entry_t;
 
-  entry_t [ACQ_STRONG-1:0] list_r;
-  entry_t [ACQ_STRONG-1:0] list_nxt;
-  logic [ACQ_STRONG-1:0][LAG_W-1:0] prev_lag_r;
-  blk_cplx_t [ACQ_STRONG-1:0] prev_val_r;
-  logic [ACQ_STRONG-1:0][LAG_W-1:0] ref_lag_r;
-  pre_cplx_t [ACQ_STRONG-1:0] sum_r;
-  logic [ACQ_STRONG-1:0][LAG_W-1:0] cap_lag_r;
-  blk_cplx_t [ACQ_STRONG-1:0] cap_r;
+  entry_t [COUNT-1:0] list_r;
+  entry_t [COUNT-1:0] list_nxt;
+  logic [COUNT-1:0][LAG_W-1:0] prev_lag_r;
+  blk_cplx_t [COUNT-1:0] prev_val_r;
+  logic [COUNT-1:0][LAG_W-1:0] ref_lag_r;
+  pre_cplx_t [COUNT-1:0] sum_r;
+  logic [COUNT-1:0][LAG_W-1:0] cap_lag_r;
+  blk_cplx_t [COUNT-1:0] cap_r;
   logic done_r;
   entry_t fresh;
-  logic [ACQ_STRONG-1:0] above;
+  logic [COUNT-1:0] above;
 
   // sorted insert, a later lag passes only a strictly lower key
   assign fresh.valid = 1'b1;
@@ -54,11 +55,11 @@ module cuwb_acq_strong
   assign fresh.val = i_val;
 
   always_comb begin
-    for (int i = 0; i < ACQ_STRONG; i++) begin
+    for (int i = 0; i < COUNT; i++) begin
       above[i] = i_first || !list_r[i].valid || (fresh.key > list_r[i].key);
     end
     list_nxt = list_r;
-    for (int i = 0; i < ACQ_STRONG; i++) begin
+    for (int i = 0; i < COUNT; i++) begin
       if (i_first) begin
         list_nxt[i] = (i == 0) ? fresh : '0;
       end else if (above[i]) begin
@@ -87,7 +88,7 @@ module cuwb_acq_strong
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ACQ_STRONG; i++) begin
+    for (int i = 0; i < COUNT; i++) begin
       if (i_valid && i_lag == (i_first ? (i_use_ref ? ref_lag_r[i] : prev_lag_r[i]) : cap_lag_r[i])) begin
         cap_r[i] <= i_val;
       end
@@ -97,7 +98,7 @@ module cuwb_acq_strong
   // previous list, reference lags and running sums
   always_ff @(posedge i_clk) begin
     if (done_r) begin
-      for (int i = 0; i < ACQ_STRONG; i++) begin
+      for (int i = 0; i < COUNT; i++) begin
         prev_lag_r[i] <= list_r[i].lag;
         prev_val_r[i] <= list_r[i].val;
       end
@@ -105,7 +106,7 @@ module cuwb_acq_strong
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ACQ_STRONG; i++) begin
+    for (int i = 0; i < COUNT; i++) begin
       if (i_ref_load) begin
         ref_lag_r[i] <= list_r[i].lag;
         sum_r[i].re  <= PRE_W'(list_r[i].val.re);
@@ -118,7 +119,7 @@ module cuwb_acq_strong
   end
 
   always_comb begin
-    for (int i = 0; i < ACQ_STRONG; i++) begin
+    for (int i = 0; i < COUNT; i++) begin
       o_base[i].re = i_use_ref ? sum_r[i].re : PRE_W'(prev_val_r[i].re);
       o_base[i].im = i_use_ref ? sum_r[i].im : PRE_W'(prev_val_r[i].im);
     end
@@ -130,7 +131,7 @@ module cuwb_acq_strong
 `ifndef SYNTHESIS
   a_list_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_kill)
-      done_r |-> list_r[ACQ_STRONG-1].valid && list_r[0].key >= list_r[ACQ_STRONG-1].key);
+      done_r |-> list_r[COUNT-1].valid && list_r[0].key >= list_r[COUNT-1].key);
   a_load_at_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_kill) (i_ref_load || i_q_add) |-> done_r);
 `endif
