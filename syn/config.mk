@@ -28,7 +28,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Layout sizes of the units past 40,000 cells, as top-level parameters of each
 # unit. They apply only with REDUCED_SIZES set to 1, which make pnr does and
 # make synth does with SYN_REDUCED=1, so the full design is built otherwise.
-PNR_PARAMS_cuwb_acq = LANES 4 SYMBOL_MAX 32 STRONG 2
+PNR_PARAMS_cuwb_acq = LANES 4 SYMBOL_MAX 16 STRONG 2
 PNR_PARAMS_cuwb_sts_corr = LANES 4
 PNR_PARAMS_cuwb_fp = SPAN 32 BINS 16
 ifeq ($(REDUCED_SIZES),1)
