@@ -201,7 +201,11 @@ SYN_DESIGN=<unit> SYN_REDUCED=1`` synthesizes a unit at the same sizes.
    * - ``cuwb_acq``
      - ``SYMBOL_MAX`` (longest symbol in samples)
      - 1,024
-     - 64
+     - 16
+   * - ``cuwb_acq``
+     - ``STRONG`` (strongest lags of the estimate and the carrier loop)
+     - 8
+     - 2
    * - ``cuwb_sts_corr``
      - ``LANES`` (MAC lanes, eight window taps each)
      - 32
@@ -216,7 +220,7 @@ SYN_DESIGN=<unit> SYN_REDUCED=1`` synthesizes a unit at the same sizes.
      - 16
 
 A reduced unit keeps every submodule and pipeline stage, and at least two
-lanes. Only counts of lanes, banks, rows, taps and bins change, and the ports
+lanes. Only counts of lanes, banks, rows, taps, list entries and bins change, and the ports
 keep the widths of the block. Paths whose depth follows a count, such as the
 bank read multiplexer of ``cuwb_sts_corr``, are therefore shorter than in the
 block. ``make pnr-lint`` runs every reduced unit through Verilator, slang
