@@ -197,6 +197,51 @@ outside CI, for example ``make test-top TB_RAND_COUNT=500 TB_RAND_FIRST=1000``.
 The draw depends on the solver, so a failing seed is kept as a directed case
 file (``dv/tests/cases/rnd_<seed>.txt``) rather than by its number.
 
+Initial values
+--------------
+
+Every top-level run starts the registers and memories of the design from a
+random value (``--x-initial unique`` and ``+verilator+rand+reset+2``). By
+default the Verilator seed is the case seed, so a case always starts from the
+same state. ``TB_INIT_SEED`` sets that seed apart from the case seed while the
+stimulus stays the same, because the agents draw it from the case seed alone
+(``make -f dv/tb/tb.mk TB_INIT_SEED=7001 $(pwd)/build/tb/run/<case>/result``).
+The seed must not be zero, because Verilator then draws a seed of its own and
+the run cannot be repeated.
+
+``make test-xinit`` runs a fixed set of cases again with each seed of
+``TB_XINIT_SEEDS`` (7001, 7002 and 7003) into ``build/tb/xinit/<seed>`` and
+fails when any run fails. The set is ``los_l31_d4_seg1``,
+``mp_l127_d1_seg4``, ``los_l31_d4_abort``, ``los_l31_d4_sfd_timeout``,
+``mp_l31_d4_seg4_noncoherent`` and the random packets ``rand_1`` to
+``rand_4``. Every run must match the model bit for bit as in
+``make test-top``. A case that passes with one seed and fails with another
+reads state before it is reset or written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Result
+     - Wall time
+   * - ``make test-xinit TB_JOBS=2``
+     - 27 of 27 passed
+     - 268 s
+
+The same set was run on the build of mutant m11 (``make mutants
+MUT_IDS=m11``), whose reset of the imaginary low total of the SFD reference
+is removed. ``rand_3`` failed with seeds 7001 and 7002 and with its case seed,
+and passed with 7003 and with every register started at zero
+(``+verilator+rand+reset+0``). The other cases passed with every seed.
+
+Verilator leaves two kinds of state out of the random start. Two-state
+variables (``int``, ``bit``) start at zero as the language defines. Every
+element of an unpacked array starts from the same random word, which is drawn
+from the seed and the name of the array, so a RAM model starts filled with one
+value. A read of an unwritten entry is therefore seen only where that value
+differs from what the model expects.
+
 Statistical runs
 ----------------
 

@@ -64,7 +64,7 @@ TB_FLAGS := $(TB_BUILD)/vflags
 # the draw budget, so that make coverage can tell whose data it finds.
 TB_STAMP = { cat $(TB_BUILD)/build-id; cat $(1) $(TB_CHAN_SRC) | md5sum; echo "budget $(TB_RAND_BUDGET)"; }
 
-.PHONY: tb-build test-top tb-force
+.PHONY: tb-build test-top test-xinit tb-force
 
 tb-build: $(TB_BIN)
 
@@ -96,7 +96,7 @@ $(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
 	else \
 	  $(call TB_STAMP,$<) > $(TB_RUN)/$*/stamp; \
 	  $(TB_BIN) +case=$< +stim=$(TB_RUN)/$*/stim +name=$* +seed=$$seed +reg_dump=$(TB_RUN)/$*/regs_dump.txt \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$(TB_RUN)/$*/coverage.dat \
+	    +verilator+seed+$(or $(TB_INIT_SEED),$$seed) +verilator+rand+reset+2 +verilator+coverage+file+$(TB_RUN)/$*/coverage.dat \
 	    > $(TB_RUN)/$*/sim.log 2>&1 || true; \
 	  if grep -q '^RESULT PASS' $(TB_RUN)/$*/sim.log; then \
 	    grep '^RESULT' $(TB_RUN)/$*/sim.log | sed 's/^RESULT //' > $@; \
@@ -127,7 +127,7 @@ $(TB_RUN)/rand_%/result: tb-force
 	    echo "FAIL rand_$* draw $*: channel model failed" > $@; \
 	  else \
 	    $(TB_BIN) +case=$$dir/case.txt +stim=$$dir/stim +name=rand_$* +seed=$$seed \
-	      +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$dir/coverage.dat \
+	      +verilator+seed+$(or $(TB_INIT_SEED),$$seed) +verilator+rand+reset+2 +verilator+coverage+file+$$dir/coverage.dat \
 	      > $$dir/sim.log 2>&1 || true; \
 	    { grep '^RESULT' $$dir/sim.log | sed 's/^RESULT //' | grep . \
 	      || echo "FAIL rand_$* draw $*: simulation ended without a result"; } > $@; \
@@ -156,6 +156,35 @@ test-top:
 	  elif echo " $(TB_KNOWN) " | grep -q " $$name "; then known=$$((known + 1)); \
 	    echo "known issue: $$name fails as listed in README.md"; \
 	  else failed=$$((failed + 1)); fi; \
+	done; \
+	[ $$known -eq 0 ] || echo "$$known listed in the known issues"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# initial-value runs
+# The stimulus does not depend on the Verilator seed, so a result that changes
+# with TB_INIT_SEED points at state read before it is reset or written.
+TB_INIT_SEED ?=
+TB_XINIT_SEEDS ?= 7001 7002 7003
+TB_XINIT_CASES ?= los_l31_d4_seg1 mp_l127_d1_seg4 los_l31_d4_abort los_l31_d4_sfd_timeout \
+  mp_l31_d4_seg4_noncoherent rand_1 rand_2 rand_3 rand_4
+TB_XINIT := $(TB_BUILD)/xinit
+
+test-xinit:
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk tb-build || true
+	@rm -rf $(TB_XINIT)
+	@for init in $(TB_XINIT_SEEDS); do \
+	  $(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) TB_RUN=$(TB_XINIT)/$$init TB_INIT_SEED=$$init \
+	    $(addprefix $(TB_XINIT)/$$init/,$(addsuffix /result,$(TB_XINIT_CASES))) || true; \
+	done
+	@passed=0; failed=0; known=0; \
+	for init in $(TB_XINIT_SEEDS); do \
+	  for name in $(TB_XINIT_CASES); do \
+	    if grep -q '^PASS' $(TB_XINIT)/$$init/$$name/result 2>/dev/null; then passed=$$((passed + 1)); \
+	    elif echo " $(TB_KNOWN) " | grep -q " $$name "; then known=$$((known + 1)); \
+	      echo "known issue: $$name init seed $$init fails as listed in README.md"; \
+	    else failed=$$((failed + 1)); echo "failed: $$name init seed $$init"; fi; \
+	  done; \
 	done; \
 	[ $$known -eq 0 ] || echo "$$known listed in the known issues"; \
 	echo "$$passed passed, $$failed failed"; \
