@@ -227,7 +227,7 @@ reads state before it is reset or written.
      - Wall time
    * - ``make test-xinit TB_JOBS=2``
      - 27 of 27 passed
-     - 268 s
+     - 247 s
 
 The same set was run on the build of mutant m11 (``make mutants
 MUT_IDS=m11``), whose reset of the imaginary low total of the SFD reference
