@@ -228,6 +228,12 @@ reads state before it is reset or written.
    * - ``make test-xinit TB_JOBS=2``
      - 27 of 27 passed
      - 247 s
+   * - ``make test-xinit TB_JOBS=2 TB_XINIT_SEEDS="7004 7005 7006"``
+     - 27 of 27 passed
+     - 228 s
+   * - ``make test-xinit TB_JOBS=2 TB_XINIT_SEEDS=7101`` with every directed case and ``rand_1`` to ``rand_24`` in ``TB_XINIT_CASES``
+     - 107 of 108 passed, ``los_l31_d4_decoy_sfd_timeout200`` failed as in ``make test-top`` (a known issue)
+     - 1,365 s
 
 The same set was run on the build of mutant m11 (``make mutants
 MUT_IDS=m11``), whose reset of the imaginary low total of the SFD reference
