@@ -64,6 +64,7 @@ test: tools
 	$(MAKE) --no-print-directory -j$$(( $(words $(UNIT_NAMES)) * ($(UNIT_JOBS) + 1) )) test-unit $(TEST_VFLAGS) || status=1; \
 	wait $$build || true; \
 	$(MAKE) --no-print-directory test-top $(TEST_VFLAGS) || status=1; \
+	$(MAKE) --no-print-directory test-xinit $(TEST_VFLAGS) || status=1; \
 	$(MAKE) --no-print-directory accuracy-ci $(TEST_VFLAGS) || status=1; \
 	exit $$status
 

@@ -212,9 +212,10 @@ the run cannot be repeated.
 ``make test-xinit`` runs a fixed set of cases again with each seed of
 ``TB_XINIT_SEEDS`` (7001, 7002 and 7003) into ``build/tb/xinit/<seed>`` and
 fails when any run fails. The set is ``los_l31_d4_seg1``,
-``mp_l127_d1_seg4``, ``los_l31_d4_abort``, ``los_l31_d4_sfd_timeout``,
-``mp_l31_d4_seg4_noncoherent`` and the random packets ``rand_1`` to
-``rand_4``. Every run must match the model bit for bit as in
+``mp_l127_d1_seg4``, ``los_l31_d4_abort``, ``los_l31_d4_sfd_timeout`` and
+``mp_l31_d4_seg4_noncoherent``, and ``make test`` runs it after
+``make test-top``. Random packets can be added through ``TB_XINIT_CASES``,
+as in the runs below. Every run must match the model bit for bit as in
 ``make test-top``. A case that passes with one seed and fails with another
 reads state before it is reset or written.
 
@@ -225,10 +226,10 @@ reads state before it is reset or written.
    * - Run
      - Result
      - Wall time
-   * - ``make test-xinit TB_JOBS=2``
+   * - ``make test-xinit TB_JOBS=2`` with ``rand_1`` to ``rand_4`` added
      - 27 of 27 passed
      - 247 s
-   * - ``make test-xinit TB_JOBS=2 TB_XINIT_SEEDS="7004 7005 7006"``
+   * - the same with ``TB_XINIT_SEEDS="7004 7005 7006"``
      - 27 of 27 passed
      - 228 s
    * - ``make test-xinit TB_JOBS=2 TB_XINIT_SEEDS=7101`` with every directed case and ``rand_1`` to ``rand_24`` in ``TB_XINIT_CASES``

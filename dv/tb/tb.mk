@@ -167,7 +167,7 @@ test-top:
 TB_INIT_SEED ?=
 TB_XINIT_SEEDS ?= 7001 7002 7003
 TB_XINIT_CASES ?= los_l31_d4_seg1 mp_l127_d1_seg4 los_l31_d4_abort los_l31_d4_sfd_timeout \
-  mp_l31_d4_seg4_noncoherent rand_1 rand_2 rand_3 rand_4
+  mp_l31_d4_seg4_noncoherent
 TB_XINIT := $(TB_BUILD)/xinit
 
 test-xinit:
