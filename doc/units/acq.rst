@@ -294,12 +294,6 @@ With
 
 the off-peak mean is ``Soff / Noff``. It is never divided out.
 
-The drain also keeps the ``ACQ_STRONG = 8`` strongest lags of the block with
-their powers and complex values, ordered by power from high to low and, among
-equal powers, by lag from low to high. The list of a block is held until the
-first lag of the next block. The frequency estimate and the carrier loop use a
-list of their own, defined under Frequency search.
-
 Detection
 ---------
 
@@ -540,7 +534,7 @@ Sweep
    interface specification gives the resulting preamble (section Limits).
 
 Strongest lags
-   For every pass the unit forms its own list of the ``ACQ_STRONG = 8``
+   For every pass the unit forms a list of the ``ACQ_STRONG = 8``
    strongest lags of the block, with their complex values ``C_b[l]``. The key
    of a lag is ``pow[l] >> 15`` (24 bits). The list holds the lags of the
    eight highest keys, ordered by key from high to low and, among equal keys,

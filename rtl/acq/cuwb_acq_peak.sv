@@ -8,8 +8,7 @@ module cuwb_acq_peak
     localparam int WIN_HALF = 3,
     localparam int WIN_LEN = 2 * WIN_HALF + 1,
     localparam int REPLAY = 2 * WIN_HALF,
-    localparam int STEP_W = 5,
-    localparam int STRONG_W = $clog2(ACQ_STRONG)
+    localparam int STEP_W = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,7 +24,10 @@ module cuwb_acq_peak
     input logic i_first,
     input logic i_last,
     input logic [LAG_W-1:0] i_lag,
+    // verilator lint_off UNUSEDSIGNAL
+    // the complex values are used only by the list in cuwb_acq_strong
     input blk_cplx_t i_val,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [ACQ_POW_W-1:0] i_pow,
 
     output logic o_res_valid,
@@ -64,24 +66,6 @@ module cuwb_acq_peak
   logic [2:0] fill_r;
   logic shifted_r;
   logic [LAG_W-1:0] centre_r;
-
-  // The list waits for the frequency estimate, so nothing reads the lag and
-  // value of its last entry yet.
-  pow_t [ACQ_STRONG-1:0] strong_pow_r;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [ACQ_STRONG-1:0][LAG_W-1:0] strong_lag_r;
-  blk_cplx_t [ACQ_STRONG-1:0] strong_val_r;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ACQ_STRONG-1:0] strong_used_r;
-  logic [ACQ_STRONG-1:0] beats;
-  logic insert_hit;
-  logic [STRONG_W-1:0] insert_pos;
-  logic [ACQ_STRONG-1:0] take_new;
-  logic [ACQ_STRONG-1:0] take_above;
-  logic [ACQ_STRONG-1:0] used_above;
-  pow_t [ACQ_STRONG-1:0] pow_above;
-  logic [ACQ_STRONG-1:0][LAG_W-1:0] lag_above;
-  blk_cplx_t [ACQ_STRONG-1:0] val_above;
 
   logic [LAG_W-1:0] off_count;
   logic [SUM_W-1:0] off_sum;
@@ -219,72 +203,6 @@ module cuwb_acq_peak
     end
   end
 
-  // strongest lags
-  always_comb begin
-    for (int i = 0; i < ACQ_STRONG; i++) begin
-      beats[i] = !strong_used_r[i] || (i_pow > strong_pow_r[i]);
-    end
-  end
-
-  // A lag goes ahead of the first entry it strictly beats. Lags arrive in
-  // ascending order, so an equal power stays behind and ties keep the lower lag.
-  always_comb begin
-    insert_hit = 1'b0;
-    insert_pos = '0;
-    for (int i = ACQ_STRONG - 1; i >= 0; i--) begin
-      if (beats[i]) begin
-        insert_hit = 1'b1;
-        insert_pos = STRONG_W'(i);
-      end
-    end
-    if (i_first) begin
-      insert_hit = 1'b1;
-      insert_pos = '0;
-    end
-  end
-
-  for (genvar i = 0; i < ACQ_STRONG; i++) begin : g_strong
-    assign take_new[i] = i_valid && insert_hit && (insert_pos == STRONG_W'(i));
-
-    if (i == 0) begin : g_head
-      assign take_above[i] = 1'b0;
-      assign used_above[i] = 1'b0;
-      assign pow_above[i]  = '0;
-      assign lag_above[i]  = '0;
-      assign val_above[i]  = '0;
-    end else begin : g_tail
-      assign take_above[i] = i_valid && insert_hit && (insert_pos < STRONG_W'(i));
-      assign used_above[i] = strong_used_r[i-1];
-      assign pow_above[i]  = strong_pow_r[i-1];
-      assign lag_above[i]  = strong_lag_r[i-1];
-      assign val_above[i]  = strong_val_r[i-1];
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_kill) begin
-        strong_used_r[i] <= 1'b0;
-      end else if (i_valid && i_first && i > 0) begin
-        strong_used_r[i] <= 1'b0;
-      end else if (take_new[i]) begin
-        strong_used_r[i] <= 1'b1;
-      end else if (take_above[i]) begin
-        strong_used_r[i] <= used_above[i];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (take_new[i]) begin
-        strong_pow_r[i] <= i_pow;
-        strong_lag_r[i] <= i_lag;
-        strong_val_r[i] <= i_val;
-      end else if (take_above[i]) begin
-        strong_pow_r[i] <= pow_above[i];
-        strong_lag_r[i] <= lag_above[i];
-        strong_val_r[i] <= val_above[i];
-      end
-    end
-  end
-
   // The window reaches one lag either side even at LAG_TOL 0, because the
   // confirmed lag must follow the path as it drifts between blocks.
   assign grid_tol = (i_lag_tol == '0) ? 4'd1 : i_lag_tol;
@@ -413,20 +331,10 @@ module cuwb_acq_peak
   property p_first_lag_zero;
     @(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_first) |-> (i_lag == '0);
   endproperty
-  property p_insert_on_lag;
-    @(posedge i_clk) disable iff (!i_rst_n) (|take_new) |-> i_valid;
-  endproperty
-  property p_one_insert;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(take_new);
-  endproperty
   a_no_lag_while_finishing :
   assert property (p_no_lag_while_finishing);
   a_first_lag_zero :
   assert property (p_first_lag_zero);
-  a_insert_on_lag :
-  assert property (p_insert_on_lag);
-  a_one_insert :
-  assert property (p_one_insert);
 
   // the window always holds the candidate lag itself
   property p_window_found;
@@ -442,25 +350,6 @@ module cuwb_acq_peak
   assert property (p_window_found);
   a_window_lag :
   assert property (p_window_lag);
-
-  // list stays filled from the top and ordered by power
-  for (genvar i = 1; i < ACQ_STRONG; i++) begin : g_strong_check
-    property p_used_from_top;
-      @(posedge i_clk) disable iff (!i_rst_n) strong_used_r[i] |-> strong_used_r[i-1];
-    endproperty
-    property p_power_order;
-      @(posedge i_clk) disable iff (!i_rst_n) strong_used_r[i] |-> (strong_pow_r[i] <= strong_pow_r[i-1]);
-    endproperty
-    property p_beats_suffix;
-      @(posedge i_clk) disable iff (!i_rst_n) (i_valid && beats[i-1]) |-> beats[i];
-    endproperty
-    a_used_from_top :
-    assert property (p_used_from_top);
-    a_power_order :
-    assert property (p_power_order);
-    a_beats_suffix :
-    assert property (p_beats_suffix);
-  end
 `endif
 
 endmodule
