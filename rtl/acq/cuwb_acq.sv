@@ -215,7 +215,6 @@ module cuwb_acq
       .i_first      (pow_first),
       .i_last       (pow_last),
       .i_lag        (pow_lag),
-      .i_val        (pow_val),
       .i_pow        (pow),
       .o_res_valid  (res_valid),
       .o_det        (res_det),

@@ -24,10 +24,6 @@ module cuwb_acq_peak
     input logic i_first,
     input logic i_last,
     input logic [LAG_W-1:0] i_lag,
-    // verilator lint_off UNUSEDSIGNAL
-    // the complex values are used only by the list in cuwb_acq_strong
-    input blk_cplx_t i_val,
-    // verilator lint_on UNUSEDSIGNAL
     input logic [ACQ_POW_W-1:0] i_pow,
 
     output logic o_res_valid,
