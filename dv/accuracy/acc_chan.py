@@ -9,7 +9,6 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import cuwb_chan as chan  # noqa: E402
 
 SAMPLE_NS = chan.SAMPLE_NS
-PULSES_PER_UNIT = chan.SEG_UNIT // chan.PULSE_SPACING
 
 # post-correlation first-path SNR of every population
 FP_SNR_DB = 15.0
@@ -62,16 +61,12 @@ LATENCY = [
 ]
 
 
-def ppm_to_increment(ppm):
-    return ppm * 1e-6 * chan.CARRIER_HZ / (2 * chan.CHIP_RATE) * 2 ** 24
-
-
 def sweep_settings(case, ppm_max):
     if ppm_max > SWEEP_PPM_MAX:
         raise ValueError(f"no preamble limit is specified beyond {SWEEP_PPM_MAX:g} ppm")
     block_chips = 8 * case["code_len"] * case["spread"]
     step = 2 ** 23 // block_chips
-    half_bins = math.ceil(ppm_to_increment(ppm_max) / step - 0.5)
+    half_bins = math.ceil(chan.freq_increment(ppm_max) / step - 0.5)
 
     # The timeout counts symbols from confirmation, which never comes before
     # the preamble starts, so the preamble and SFD together bound the wait.
@@ -111,10 +106,6 @@ def write_case(case, path):
             handle.write(f"{key} {value}\n")
 
 
-def sts_pulse_count(case):
-    return case["seg_count"] * case["seg_len"] * PULSES_PER_UNIT
-
-
 @contextlib.contextmanager
 def patched(name, replacement):
     original = getattr(chan, name)
@@ -125,35 +116,6 @@ def patched(name, replacement):
         setattr(chan, name, original)
 
 
-def sfd_score(trial, lead=64, trail=64):
-    length = len(trial)
-    stream = np.concatenate([np.ones(lead), trial, np.zeros(trail)])
-    windows = np.lib.stride_tricks.sliding_window_view(stream, length)
-    magnitude = np.abs(windows).sum(axis=1)
-    keep = magnitude != 0
-    keep[lead] = False
-    if not np.any(keep):
-        return 0.0
-    return max(0.0, float(np.max((windows[keep] @ trial) / magnitude[keep])))
-
-
-# Draws and picks exactly as cuwb_chan.make_sfd, with the score vectorised,
-# because the original loop dominates the generation time.
-def fast_sfd(length, rng, tries=400):
-    best = None
-    zeros = length // 4
-    for _ in range(tries):
-        trial = rng.choice([-1, 1], size=length)
-        if zeros:
-            trial[rng.choice(length, size=zeros, replace=False)] = 0
-        if trial[-1] == 0:
-            continue
-        score = sfd_score(trial)
-        if best is None or score < best[0]:
-            best = (score, trial)
-    return best[1].astype(np.int64), best[0]
-
-
 # The offset branch of cuwb_chan.receive evaluates every pulse over the span
 # of all paths, most of it outside the pulse support. This evaluates each path
 # only over its own support, with the same expressions, so the samples differ
@@ -161,12 +123,9 @@ def fast_sfd(length, rng, tries=400):
 def sparse_receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
     samples = 2 * total_chips
     ratio = 1.0 + case["ppm"] * 1e-6
-    reach = 2 * chan.PULSE_HALF_CHIPS + 2
+    reach = chan.PULSE_REACH
     out = np.zeros(samples, dtype=complex)
-    for lo in range(0, len(pulse_chips), 2048):
-        chips = pulse_chips[lo:lo + 2048]
-        amps = pulse_amps[lo:lo + 2048]
-        centre = np.round(2 * chips / ratio).astype(np.int64)
+    for chips, amps, centre in chan.pulse_blocks(pulse_chips, pulse_amps, ratio):
         base = max(0, int(centre.min()) + int(np.floor(delays.min())) - reach)
         width = min(samples, int(centre.max()) + int(np.ceil(delays.max())) + reach + 1) - base
         if width <= 0:
@@ -176,13 +135,10 @@ def sparse_receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
             index = centre[:, None] + span[None, :]
             offset = index * ratio - 2 * chips[:, None]
             value = amps[:, None] * (chan.pulse_shape((offset - delay) / 2.0) * gain)
-            keep = (index >= 0) & (index < samples)
-            flat = index[keep] - base
-            out[base:base + width] += np.bincount(flat, weights=value[keep].real, minlength=width)
-            out[base:base + width] += 1j * np.bincount(flat, weights=value[keep].imag, minlength=width)
+            chan.add_samples(out[base:base + width], index, value, samples, base)
 
-    carrier = np.exp(2j * np.pi * case["ppm"] * 1e-6 * chan.CARRIER_HZ * np.arange(samples) * SAMPLE_NS * 1e-9)
-    return out * carrier
+    rotation = chan.carrier(case["ppm"], samples)
+    return out * rotation
 
 
 # the trial and the final pass receive the same pulses, so the second reuses the first
@@ -212,7 +168,7 @@ class Capture:
 
 
 def run_generate(case, kind, attack, capture, receive_cache=None):
-    pulses = sts_pulse_count(case)
+    pulses = chan.sts_pulse_count(case)
     original_pulses = chan.packet_pulses
     original_receive = receive_cache or chan.receive
     original_quantise = chan.quantise
@@ -240,17 +196,13 @@ def run_generate(case, kind, attack, capture, receive_cache=None):
         out[:-lead] += early[lead:]
         return out
 
-    def make_sfd(length, rng, tries=400):
-        return fast_sfd(length, rng, tries)
-
     def quantise(signal, scale):
         if capture is not None:
             capture.signal = signal.copy()
             capture.scale = scale
         return original_quantise(signal, scale)
 
-    with patched("packet_pulses", packet_pulses), patched("receive", receive), patched("quantise", quantise), \
-            patched("make_sfd", make_sfd):
+    with patched("packet_pulses", packet_pulses), patched("receive", receive), patched("quantise", quantise):
         return chan.generate(case)
 
 
@@ -260,7 +212,7 @@ def make_attack(case):
         "advance_ns": float(rng.uniform(*EARLY_ADVANCE_NS)),
         "below_db": float(rng.uniform(*EARLY_BELOW_DB)),
         "phase": float(rng.uniform()),
-        "polarity": rng.choice([-1.0, 1.0], size=sts_pulse_count(case)),
+        "polarity": rng.choice([-1.0, 1.0], size=chan.sts_pulse_count(case)),
     }
 
 
@@ -269,7 +221,7 @@ def first_path_snr_db(case, truth):
     im = float(truth["path_im"].split(",")[0])
     scale = float(truth["scale"])
     noise_power = 2.0 * (float(truth["noise_rms"]) / scale) ** 2
-    return 10 * math.log10(sts_pulse_count(case) * (re * re + im * im) / noise_power)
+    return 10 * math.log10(chan.sts_pulse_count(case) * (re * re + im * im) / noise_power)
 
 
 def generate(case, kind, folder, capture=None):

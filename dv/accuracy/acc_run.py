@@ -15,6 +15,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import acc_chan  # noqa: E402
 import acc_ref  # noqa: E402
+from acc_chan import chan  # noqa: E402
 
 FP_TOL_NS = 0.3
 RANGING_TARGET = 0.95
@@ -167,7 +168,7 @@ def read_alignment(align, stim, folder):
 
 
 def cir_check(result, capture, model, case, chip_offset, table_index):
-    pulses = acc_chan.sts_pulse_count(case)
+    pulses = chan.sts_pulse_count(case)
     polarity = np.asarray(result["polarity"])
     design = np.array([complex(re_, im_) for re_, im_, _ in model["sts"]])
     reference = acc_ref.float_sts_cir(capture.signal * capture.scale, polarity, model["win_base"], table_index,
@@ -271,7 +272,7 @@ def run_packet(job):
             taps = [powers[k] if 0 <= k < acc_ref.STS_TAPS else 0.0 for k in range(tap - 1, tap + 3)]
             record["fp_taps_db"] = [round(10 * math.log10(max(p, 1.0) / acc_ref.lin(model["thr"])[()]), 1) for p in taps]
         if kind == "noise":
-            record["noise_mean"] = acc_ref.expected_tap_noise(record["noise_rms"], acc_chan.sts_pulse_count(case))
+            record["noise_mean"] = acc_ref.expected_tap_noise(record["noise_rms"], chan.sts_pulse_count(case))
             if model["sts"]:
                 record["tap_power_ratio"] = float(np.mean(powers) / record["noise_mean"])
         if kind == "ranging" and case["seg_count"] == 1 and record["sat_chips"] == 0 and model["win_base"] \

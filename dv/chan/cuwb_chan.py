@@ -16,6 +16,8 @@ SFD_MAX = 64
 # pulse shape
 PULSE_ROLLOFF = 0.8
 PULSE_HALF_CHIPS = 8
+PULSE_REACH = 2 * PULSE_HALF_CHIPS + 2
+PULSE_BLOCK = 2048
 
 FIXTURE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
 
@@ -125,6 +127,14 @@ def read_case(path):
     return case
 
 
+def sts_pulse_count(case):
+    return case["seg_count"] * SEG_UNIT * case["seg_len"] // PULSE_SPACING
+
+
+def freq_increment(ppm):
+    return ppm * 1e-6 * CARRIER_HZ / (2 * CHIP_RATE) * 2 ** 24
+
+
 def streams(seed):
     children = np.random.SeedSequence(seed).spawn(8)
     names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer", "burst"]
@@ -211,17 +221,17 @@ def read_code_file(name, length):
     return code
 
 
+# every window but the aligned one, against a lead of ones and a trail of zeros
 def sfd_sidelobe(pattern, lead=64, trail=64):
     length = len(pattern)
     stream = np.concatenate([np.ones(lead), pattern, np.zeros(trail)])
-    worst = 0.0
-    for end in range(length - 1, len(stream)):
-        window = stream[end - length + 1:end + 1]
-        magnitude = np.sum(np.abs(window))
-        if magnitude == 0 or end == lead + length - 1:
-            continue
-        worst = max(worst, float(np.dot(window, pattern)) / magnitude)
-    return worst
+    windows = np.lib.stride_tricks.sliding_window_view(stream, length)
+    magnitude = np.abs(windows).sum(axis=1)
+    keep = magnitude != 0
+    keep[lead] = False
+    if not np.any(keep):
+        return 0.0
+    return max(0.0, float(np.max((windows[keep] @ pattern) / magnitude[keep])))
 
 
 def make_sfd(length, rng, tries=400):
@@ -321,11 +331,29 @@ def response(offsets_samples, delays, gains):
     return np.sum(pulse_shape(t / 2.0) * gains, axis=-1)
 
 
+# pulses in blocks, each with the receiver sample nearest to every pulse
+def pulse_blocks(pulse_chips, pulse_amps, ratio):
+    for lo in range(0, len(pulse_chips), PULSE_BLOCK):
+        chips = pulse_chips[lo:lo + PULSE_BLOCK]
+        yield chips, pulse_amps[lo:lo + PULSE_BLOCK], np.round(2 * chips / ratio).astype(np.int64)
+
+
+# out starts at sample base of the record, and values outside the record are dropped
+def add_samples(out, index, value, samples, base=0):
+    keep = (index >= 0) & (index < samples)
+    flat = index[keep] - base
+    out += np.bincount(flat, weights=value[keep].real, minlength=len(out))
+    out += 1j * np.bincount(flat, weights=value[keep].imag, minlength=len(out))
+
+
+def carrier(ppm, samples):
+    return np.exp(2j * np.pi * ppm * 1e-6 * CARRIER_HZ * np.arange(samples) * SAMPLE_NS * 1e-9)
+
+
 def receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
     samples = 2 * total_chips
     ratio = 1.0 + case["ppm"] * 1e-6
-    reach = 2 * PULSE_HALF_CHIPS + 2
-    span = np.arange(-reach, int(np.ceil(delays.max())) + reach + 1)
+    span = np.arange(-PULSE_REACH, int(np.ceil(delays.max())) + PULSE_REACH + 1)
     out = np.zeros(samples, dtype=complex)
 
     if case["ppm"] == 0:
@@ -338,20 +366,16 @@ def receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
         return out
 
     # receiver sample m sits at transmitter time m/2 * ratio chips
-    for lo in range(0, len(pulse_chips), 2048):
-        chips = pulse_chips[lo:lo + 2048]
-        amps = pulse_amps[lo:lo + 2048]
-        centre = np.round(2 * chips / ratio).astype(np.int64)
+    for chips, amps, centre in pulse_blocks(pulse_chips, pulse_amps, ratio):
         index = centre[:, None] + span[None, :]
         offset = index * ratio - 2 * chips[:, None]
         value = amps[:, None] * response(offset, delays, gains)
-        keep = (index >= 0) & (index < samples)
-        flat = index[keep]
-        out += np.bincount(flat, weights=value[keep].real, minlength=samples)
-        out += 1j * np.bincount(flat, weights=value[keep].imag, minlength=samples)
+        add_samples(out, index, value, samples)
 
-    carrier = np.exp(2j * np.pi * case["ppm"] * 1e-6 * CARRIER_HZ * np.arange(samples) * SAMPLE_NS * 1e-9)
-    return out * carrier
+    # Bound to a name, so that numpy does not reuse the temporary and swap
+    # the operands, which changes the rounding of the complex product.
+    rotation = carrier(case["ppm"], samples)
+    return out * rotation
 
 
 def quantise(signal, scale):
@@ -441,8 +465,7 @@ def generate(case, seed=None):
         sfd_score = sfd_sidelobe(sfd)
     else:
         sfd, sfd_score = make_sfd(case["sfd_len"], rng["sfd"])
-    seg_chips = SEG_UNIT * case["seg_len"]
-    polarity = rng["polarity"].integers(0, 2, size=case["seg_count"] * seg_chips // PULSE_SPACING)
+    polarity = rng["polarity"].integers(0, 2, size=sts_pulse_count(case))
     start_chip = int(rng["start"].integers(case["start_chips_min"], case["start_chips_max"] + 1))
     delays, gains = make_paths(case, rng["channel"])
 
@@ -477,7 +500,7 @@ def generate(case, seed=None):
     noise_power = signal_power / 10 ** (case["snr_db"] / 10)
 
     # a first-path SNR after STS correlation overrides the sample SNR
-    total_pulses = case["seg_count"] * seg_chips // PULSE_SPACING
+    total_pulses = sts_pulse_count(case)
     fp_power = np.max(np.abs(response(np.round(delays[0]) + np.arange(-1, 2), delays, gains)) ** 2)
     if "fp_snr_db" in case:
         noise_power = total_pulses * fp_power / 10 ** (case["fp_snr_db"] / 10)
@@ -577,7 +600,7 @@ def generate(case, seed=None):
             "snr_db": f"{10 * np.log10(signal_power / noise_power):.2f}",
             "fp_snr_post_db": f"{fp_snr_post:.2f}",
             "ppm": f"{case['ppm']:.3f}",
-            "freq_inc": f"{case['ppm'] * 1e-6 * CARRIER_HZ / (2 * CHIP_RATE) * 2 ** 24:.2f}",
+            "freq_inc": f"{freq_increment(case['ppm']):.2f}",
             "scale": f"{scale:.6f}",
             "noise_rms": f"{np.sqrt(noise_power / 2) * scale:.4f}",
             "sat_chips": int(clipped.reshape(total_chips, 2).any(axis=1).sum()),
