@@ -26,7 +26,7 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 # Lint and style warnings belong to make lint. The unique x-assign and
 # x-initial options let +verilator+rand+reset+2 randomise every register.
 # The runs take seconds, so the C++ is built at -O1 to keep the builds short.
-UNIT_VFLAGS := --binary --timing --assert --output-groups 0 \
+UNIT_VFLAGS := --binary --timing --assert --output-groups 0 -Idv/unit/common \
   --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
   -CFLAGS "-std=c++17" \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(UNIT_COV_VFLAGS)
@@ -52,7 +52,7 @@ ifneq ($$(file <$(call UNIT_FLAGS,$(1))),$(UNIT_VFLAGS))
 $(call UNIT_BIN,$(1)): unit-force
 endif
 
-$(call UNIT_BIN,$(1)): $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/*) $(wildcard $(UNIT_ROOT)/rtl/$(1)/*) \
+$(call UNIT_BIN,$(1)): $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/* $(UNIT_ROOT)/dv/unit/common/*) $(wildcard $(UNIT_ROOT)/rtl/$(1)/*) \
     $(addprefix $(UNIT_ROOT)/,$(UNIT_COMMON) $(UNIT_PKG) $(call UNIT_BIND,$(1))) $(UNIT_MODEL_LIB)
 	@mkdir -p $(UNIT_BUILD)/$(1)/obj
 	@rm -f $(UNIT_BUILD)/$(1)/build-id

@@ -644,8 +644,7 @@ module tb_acq;
   import cuwb_unit_pkg::*;
   import tb_acq_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "cuwb_unit_bench.svh"
 
   acq_if bus (.clk(clk));
 
@@ -667,12 +666,6 @@ module tb_acq;
     .o_evt    (bus.evt)
   );
 
-  scoreboard sb;
-  watchdog dog;
-
-  always @(posedge clk) begin
-    if (dog != null) dog.tick();
-  end
   acq_env env;
 
   // short symbol lengths, L and D
@@ -703,14 +696,30 @@ module tb_acq;
   endfunction
 
   task automatic run(string name, int unsigned seed, acq_packet pkt);
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
-    sb.test = name;
+    sb.begin_test(name);
     env.run(pkt, seed);
     $display("%-16s L %0d D %0d: %0d blocks, %0d lags, %0d lists, %0d confirms, %0d false, %0d qualified: %0d checks, %0d failed",
              name, pkt.code_len, pkt.spread, env.blocks_seen, env.beats, env.strong_lists, env.confirms,
-             env.false_dets, env.qualified_blocks, sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
+             env.false_dets, env.qualified_blocks, sb.test_checks(), sb.test_failures());
   endtask
+
+  // the longest symbols, noise but no echo, at the default factors
+  function automatic acq_packet make_long(int unsigned seed, int code_len, int spread, rng code_random);
+    acq_packet pkt = make(seed, 0);
+    pkt.code_len = code_len;
+    pkt.spread = spread;
+    pkt.random_code(code_random, 10);
+    pkt.pre_start = 0;
+    pkt.amplitude = 60.0;
+    pkt.sigma = 30.0;
+    pkt.echo = 0.0;
+    pkt.det_factor = 'h80;
+    pkt.conf_factor = 'h80;
+    pkt.lag_tol = 2;
+    pkt.blocks = 6;
+    pkt.sfd_after = 1;
+    return pkt;
+  endfunction
 
   initial begin
     acq_packet pkt;
@@ -810,34 +819,8 @@ module tb_acq;
 
     // the longest symbols, with and without a partial last batch
     code_random = new(seed + 13);
-    pkt = make(seed + 13, 0);
-    pkt.code_len = 127;
-    pkt.spread = 4;
-    pkt.random_code(code_random, 10);
-    pkt.pre_start = 0;
-    pkt.amplitude = 60.0;
-    pkt.sigma = 30.0;
-    pkt.echo = 0.0;
-    pkt.det_factor = 'h80;
-    pkt.conf_factor = 'h80;
-    pkt.lag_tol = 2;
-    pkt.blocks = 6;
-    pkt.sfd_after = 1;
-    run("long_127x4", seed + 13, pkt);
-    pkt = make(seed + 14, 0);
-    pkt.code_len = 64;
-    pkt.spread = 8;
-    pkt.random_code(code_random, 10);
-    pkt.pre_start = 0;
-    pkt.amplitude = 60.0;
-    pkt.sigma = 30.0;
-    pkt.echo = 0.0;
-    pkt.det_factor = 'h80;
-    pkt.conf_factor = 'h80;
-    pkt.lag_tol = 2;
-    pkt.blocks = 6;
-    pkt.sfd_after = 1;
-    run("long_64x8", seed + 14, pkt);
+    run("long_127x4", seed + 13, make_long(seed + 13, 127, 4, code_random));
+    run("long_64x8", seed + 14, make_long(seed + 14, 64, 8, code_random));
 
     // random packets
     for (int k = 0; k < 8; k++) begin
@@ -845,9 +828,7 @@ module tb_acq;
       run($sformatf("random_%0d", k), seed + 100 + k, pkt);
     end
 
-    sb.summary();
-    if (sb.failed != 0 || sb.passed == 0) $fatal(1, "acq unit test failed");
-    $finish;
+    sb.end_run("acq unit test");
   end
 
 endmodule

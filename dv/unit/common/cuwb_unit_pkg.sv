@@ -22,6 +22,22 @@ package cuwb_unit_pkg;
     local int shown_total;
     local string shown_test;
     local int shown[string];
+    local int test_passed;
+    local int test_failed;
+
+    function void begin_test(string name);
+      test = name;
+      test_passed = passed;
+      test_failed = failed;
+    endfunction
+
+    function int test_checks();
+      return passed + failed - test_passed - test_failed;
+    endfunction
+
+    function int test_failures();
+      return failed - test_failed;
+    endfunction
 
     function void check(bit ok, string what);
       string kind = what.substr(0, 8);
@@ -42,6 +58,12 @@ package cuwb_unit_pkg;
 
     function void summary();
       $display("%0d passed, %0d failed", passed, failed);
+    endfunction
+
+    function void end_run(string suite);
+      summary();
+      if (failed != 0 || passed == 0) $fatal(1, "%s failed", suite);
+      $finish;
     endfunction
   endclass
 

@@ -582,8 +582,7 @@ module tb_fp;
   import cuwb_unit_pkg::*;
   import tb_fp_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "cuwb_unit_bench.svh"
 
   fp_if bus (.clk(clk));
 
@@ -602,15 +601,8 @@ module tb_fp;
     .o_res     (bus.res)
   );
 
-  scoreboard sb;
   fp_env env;
   rng random;
-
-  watchdog dog;
-
-  always @(posedge clk) begin
-    if (dog != null) dog.tick();
-  end
 
   function automatic void order_ascending(int count, ref int order[$]);
     order.delete();
@@ -652,7 +644,7 @@ module tb_fp;
   endfunction
 
   task automatic start(string name, int unsigned seed, fp_config cfg);
-    sb.test = name;
+    sb.begin_test(name);
     random = new(seed);
     env.random = random;
     env.cfg = cfg;
@@ -665,17 +657,15 @@ module tb_fp;
     env.results = 0;
   endtask
 
-  task automatic finish(string name, int before_passed, int before_failed);
+  task automatic finish(string name);
     $display("%-18s %0d passes, %0d results (no_fp %0d, tap %0d.%0d, pre_fp %0d): %0d checks, %0d failed", name,
              env.passes, env.results, env.expected.no_fp, env.expected.fp_tap, env.expected.fp_frac,
-             env.expected.pre_fp, sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
+             env.expected.pre_fp, sb.test_checks(), sb.test_failures());
   endtask
 
   // preamble passes with block starts, the match, then the STS pass
   task automatic packet(string name, int unsigned seed, fp_config cfg, int kind, int lead = 8);
     fp_schedule plan = new();
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
     int match_at;
     int lag;
     int starts;
@@ -736,7 +726,7 @@ module tb_fp;
     endcase
     void'(add_sts_pass(plan, shape, kind == 0 ? random.range(0, 20) : 0));
     env.run(plan);
-    finish(name, before_passed, before_failed);
+    finish(name);
   endtask
 
   // end sample of the block of a pass that comes after the given block starts
@@ -749,8 +739,6 @@ module tb_fp;
     fp_schedule plan = new();
     fp_config cfg = new();
     cir_shape quiet;
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
     int order[$];
     int last;
     int lag;
@@ -838,15 +826,13 @@ module tb_fp;
     if (variant != 7)
       void'(add_sts_pass(plan, sts_cir(cfg, random.range(0, 255), random.range(0, 255), 3, 30), 0));
     env.run(plan);
-    finish(name, before_passed, before_failed);
+    finish(name);
   endtask
 
   // abort during a pass or its evaluation, then a new packet
   task automatic abort_case(string name, int unsigned seed, int at);
     fp_schedule plan = new();
     fp_config cfg = new();
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
     int first;
     cfg.code_len = 64;
     cfg.spread = 1;
@@ -863,21 +849,19 @@ module tb_fp;
     // stray taps after the abort, without a first tap
     for (int k = 0; k < 8; k++) plan.beat[first + at + 1 + k] = '{1, 0, k == 7, 1, 100 + k, 64'd12345};
     env.run(plan);
-    finish(name, before_passed, before_failed);
+    finish(name);
   endtask
 
   task automatic reset_case(string name, int unsigned seed);
     fp_schedule plan = new();
     fp_config cfg = new();
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
     start(name, seed, cfg);
     cfg.code_len = 31;
     plan.idle(4);
     add_pre_pass(plan, cfg, 0);
     plan.reset_at = plan.now() - 100;
     env.run(plan);
-    finish(name, before_passed, before_failed);
+    finish(name);
   endtask
 
   // With CODE_LEN * SPREAD odd, N = 4*Q + 2 and tap P + 3*Q exists just past
@@ -889,8 +873,6 @@ module tb_fp;
     cir_shape shape;
     int order[$];
     int slots[$];
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
     int n;
     int q;
     int p;
@@ -917,12 +899,11 @@ module tb_fp;
       cfg.quantile--;
     rank = count * cfg.quantile / 64;
     quiet = loud_outside ? rank + 1 : rank;
-    sb.test = name;
+    start(name, seed, cfg);
     sb.check(n % 4 == 2 && p == q && p + p / 4 <= PRE_SPAN && quiet < count &&
              ((count + 1) * cfg.quantile / 64 == rank + loud_outside),
              $sformatf("noise edge setup: N %0d quantile %0d rank %0d quiet %0d", n, cfg.quantile, rank, quiet));
 
-    start(name, seed, cfg);
     shape = new(n);
     foreach (shape.pow[k]) shape.pow[k] = 100;
     for (int k = p + q; k < p + 3 * q; k++) slots.push_back(k);
@@ -951,7 +932,7 @@ module tb_fp;
     sb.check(env.frozen && env.frozen_tap == expected_tap,
              $sformatf("preamble first path %0d from the model, %0d from the noise region rule", env.frozen_tap,
                        expected_tap));
-    finish(name, before_passed, before_failed);
+    finish(name);
   endtask
 
   // log2 code of a tap power
@@ -998,8 +979,6 @@ module tb_fp;
     fp_schedule plan = new();
     fp_config cfg = new();
     cir_shape shape;
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
     int inner = tap == 0 ? 1 : tap - 1;
     int position;
     int offset;
@@ -1023,7 +1002,7 @@ module tb_fp;
     sb.check(!env.expected.no_fp && 64 * env.expected.fp_tap + env.expected.fp_frac == position,
              $sformatf("model first path %0d.%0d, edge rule %0d.%0d", env.expected.fp_tap, env.expected.fp_frac,
                        position / 64, position % 64));
-    finish(name, before_passed, before_failed);
+    finish(name);
   endtask
 
   initial begin
@@ -1089,9 +1068,7 @@ module tb_fp;
       packet($sformatf("random_%0d", k), seed + 100 + k, cfg, k % 4 == 3 ? 3 : 0);
     end
 
-    sb.summary();
-    if (sb.failed != 0 || sb.passed == 0) $fatal(1, "fp unit test failed");
-    $finish;
+    sb.end_run("fp unit test");
   end
 
 endmodule

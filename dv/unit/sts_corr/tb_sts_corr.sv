@@ -58,6 +58,12 @@ package tb_sts_corr_pkg;
     bit stop_by_reset = 1'b0;
     bit skip_chip[int unsigned];
 
+    function void steady_stream();
+      drop_rate = 0;
+      insert_rate = 0;
+      head_insert_rate = 0;
+    endfunction
+
     function int unsigned gap_chips();
       return 8 * gap;
     endfunction
@@ -189,15 +195,20 @@ package tb_sts_corr_pkg;
       end
     endfunction
 
+    // forgets the handed banks and the reads in flight
+    function void drop_banks();
+      handed.delete();
+      read_order.delete();
+      pipe_en = '{default: 0};
+    endfunction
+
     task automatic reset_dut(int cycles);
       vif.rst_n = 1'b0;
       clear_inputs();
       repeat (cycles) @(posedge vif.clk);
       #1;
       vif.rst_n = 1'b1;
-      handed.delete();
-      read_order.delete();
-      pipe_en = '{default: 0};
+      drop_banks();
       expect_idle = 1'b1;
       have_prev_chip = 1'b0;
     endtask
@@ -210,9 +221,7 @@ package tb_sts_corr_pkg;
       seg_first_done = '{default: 0};
       polarity.delete();
       for (int j = 0; j < int'(total_pulses); j++) polarity.push_back(random.next() % 2 == 1);
-      handed.delete();
-      read_order.delete();
-      pipe_en = '{default: 0};
+      drop_banks();
       last_seg_released = 0;
       cuwb_model_cfg_reset();
       cuwb_model_cfg_write(REG_STS_CFG, ((pkt.seg_count - 1) & 3) | ((SEG_CHIPS / SEG_UNIT) << 8) | (32 << 24));
@@ -451,9 +460,7 @@ package tb_sts_corr_pkg;
           end
           vif.rst_n = 1'b1;
           expect_idle = 1'b1;
-          handed.delete();
-          read_order.delete();
-          pipe_en = '{default: 0};
+          drop_banks();
           sb.check(vif.idle == 1'b1, "idle in the first cycle after reset");
           return;
         end
@@ -472,8 +479,7 @@ module tb_sts_corr;
   import cuwb_unit_pkg::*;
   import tb_sts_corr_pkg::*;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "cuwb_unit_bench.svh"
 
   sts_corr_if bus (.clk(clk));
 
@@ -491,18 +497,10 @@ module tb_sts_corr;
     .o_idle        (bus.idle)
   );
 
-  scoreboard sb;
-  watchdog dog;
-
-  always @(posedge clk) begin
-    if (dog != null) dog.tick();
-  end
   corr_env env;
 
   task automatic run(string name, int unsigned seed, corr_packet pkt, bit keep_state = 1'b0);
-    int before_passed = sb.passed;
-    int before_failed = sb.failed;
-    sb.test = name;
+    sb.begin_test(name);
     env.random = new(seed);
     bus.cfg = env.make_cfg(pkt);
     // A packet that follows without reset keeps the chip index running,
@@ -518,7 +516,7 @@ module tb_sts_corr;
     env.run_packet(pkt, 80000);
     $display("%-16s seed %0d segs %0d gap %0d base %0d: %0d banks, %0d non-zero taps, %0d checks, %0d failed",
              name, seed, pkt.seg_count, pkt.gap_chips(), pkt.win_base, env.banks_handed, env.taps_nonzero,
-             sb.passed + sb.failed - before_passed - before_failed, sb.failed - before_failed);
+             sb.test_checks(), sb.test_failures());
   endtask
 
   function automatic corr_packet make(int unsigned seed);
@@ -551,9 +549,7 @@ module tb_sts_corr;
     pkt = make(seed + 1);
     pkt.seg_count = 1;
     pkt.win_base = 600;
-    pkt.drop_rate = 0;
-    pkt.insert_rate = 0;
-    pkt.head_insert_rate = 0;
+    pkt.steady_stream();
     run("even_clean", seed + 1, pkt);
 
     // odd window, two segments overlapping with no gap
@@ -561,9 +557,7 @@ module tb_sts_corr;
     pkt.seg_count = 2;
     pkt.gap = 0;
     pkt.win_base = 601;
-    pkt.drop_rate = 0;
-    pkt.insert_rate = 0;
-    pkt.head_insert_rate = 0;
+    pkt.steady_stream();
     run("odd_overlap", seed + 2, pkt);
 
     // inserts and drops inside the first pulse of every segment
@@ -588,9 +582,7 @@ module tb_sts_corr;
     pkt.gap = 3;
     pkt.win_base = 603;
     pkt.start_chip = 0;
-    pkt.drop_rate = 0;
-    pkt.insert_rate = 0;
-    pkt.head_insert_rate = 0;
+    pkt.steady_stream();
     for (int j = 0; j < 8; j++) pkt.skip_chip[pkt.window_chip(0, 40 + 3 * j) + 9 * j] = 1'b1;
     pkt.skip_chip[pkt.window_chip(0, SEG_PULSES - 1) + 127] = 1'b1;
     pkt.skip_chip[pkt.window_chip(1, 100) + 7] = 1'b1;
@@ -685,9 +677,7 @@ module tb_sts_corr;
       run($sformatf("random_%0d", k), seed + 20 + k, pkt);
     end
 
-    sb.summary();
-    if (sb.failed != 0 || sb.passed == 0) $fatal(1, "sts_corr unit test failed");
-    $finish;
+    sb.end_run("sts_corr unit test");
   end
 
 endmodule
