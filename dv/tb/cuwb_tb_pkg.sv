@@ -67,6 +67,7 @@ package cuwb_tb_pkg;
   localparam int RES_VALID = 0;
   localparam int RES_NO_FP = 1;
   localparam int RES_INCONSISTENT = 2;
+  localparam int RES_PRE_NONE = 5;
 
   localparam int CIR_PRE_TAPS = 1024;
   localparam int CIR_STS_TAPS = 256;
@@ -199,6 +200,7 @@ package cuwb_tb_pkg;
     int reg_check = 0;
     int expect_no_fp = 0;
     int expect_inconsistent = 0;
+    int expect_pre_none = -1;
     int expect_confirm = 1;
     int random = 0;
     int apb_idle_max = 0;
@@ -250,6 +252,7 @@ package cuwb_tb_pkg;
         if (key == "reg_check") reg_check = value.atoi();
         if (key == "expect_no_fp") expect_no_fp = value.atoi();
         if (key == "expect_inconsistent") expect_inconsistent = value.atoi();
+        if (key == "expect_pre_none") expect_pre_none = value.atoi();
         if (key == "expect_confirm") expect_confirm = value.atoi();
         if (key == "random") random = value.atoi();
         if (key == "apb_idle_max") apb_idle_max = value.atoi();
@@ -1085,6 +1088,8 @@ package cuwb_tb_pkg;
       sb.check_bit("RES_FLAGS VALID", 1'b1, res_flags[RES_VALID]);
       sb.check_bit("RES_FLAGS NO_FP", tc.expect_no_fp != 0, res_flags[RES_NO_FP]);
       sb.check_bit("RES_FLAGS INCONSISTENT", tc.expect_inconsistent != 0, res_flags[RES_INCONSISTENT]);
+      if (tc.expect_pre_none >= 0)
+        sb.check_bit("RES_FLAGS PRE_NONE", tc.expect_pre_none != 0, res_flags[RES_PRE_NONE]);
       if (tc.fp_check != 0 && tc.expect_no_fp == 0)
         sb.check_near("first path at the RMARKER in 1/64 sample", 64.0 * fp_sample, real'(rel), tolerance);
       $display("INFO case %s seed %0d first path %.3f samples, measured %.3f, error %.3f ns", tc.name, tc.seed,
