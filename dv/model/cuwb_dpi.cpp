@@ -278,10 +278,10 @@ int cuwb_model_acq_lag(int lag, int field) {
   return int(field == 0 ? b.cir[lag].re : b.cir[lag].im);
 }
 
-int cuwb_model_acq_strong(int rank) {
+int cuwb_model_acq_key(int rank) {
   const BlockResult& b = unit().block;
-  if (rank < 0 || rank >= int(b.strong_lag.size())) return -1;
-  return b.strong_lag[rank];
+  if (rank < 0 || rank >= int(b.key_lag.size())) return -1;
+  return b.key_lag[rank];
 }
 
 long long cuwb_model_acq_result(int field) {

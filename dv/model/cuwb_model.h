@@ -54,6 +54,8 @@ void cuwb_model_acq_symbol(int start, int re, int im);
 int cuwb_model_acq_block(int block, int evaluate);
 // Block CIR lag of the last block, field 0 real, 1 imaginary.
 int cuwb_model_acq_lag(int lag, int field);
+// Lag at a rank of the keyed list of the last block, as the estimate and the loop use it, or -1 past the end.
+int cuwb_model_acq_key(int rank);
 // Result of the last block, field as CUWB_ACQ_* below.
 long long cuwb_model_acq_result(int field);
 // One cycle of the whole unit after cuwb_model_acq_start, the first call being cycle A+1, with the inputs of

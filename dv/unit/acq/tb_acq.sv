@@ -2,6 +2,21 @@
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 
+package tb_acq_strong_pkg;
+  import cuwb_pkg::*;
+
+  localparam int STRONG_KEY_W = 24;
+  localparam int STRONG_KEY_SHIFT = 15;
+
+  // entry of the list in cuwb_acq_strong, in the same bit order
+  typedef struct packed {
+    logic                    valid;
+    logic [STRONG_KEY_W-1:0] key;
+    logic [LAG_W-1:0]        lag;
+    blk_cplx_t               val;
+  } strong_entry_t;
+endpackage
+
 interface acq_if (
   input logic clk
 );
@@ -17,16 +32,14 @@ interface acq_if (
   blk_t      blk;
   acq_evt_t  evt;
 
-  // strongest-lag list inside the unit, sampled for its check
-  logic [ACQ_STRONG-1:0]                     strong_used;
-  logic [ACQ_STRONG-1:0][2*(BLK_W-1):0]      strong_pow;
-  logic [ACQ_STRONG-1:0][LAG_W-1:0]          strong_lag;
-  blk_cplx_t [ACQ_STRONG-1:0]                strong_val;
+  // keyed strongest-lag list of the estimate and the loop, sampled for its check
+  tb_acq_strong_pkg::strong_entry_t [ACQ_STRONG-1:0] strong_list;
 endinterface
 
 package tb_acq_pkg;
   import cuwb_pkg::*;
   import cuwb_unit_pkg::*;
+  import tb_acq_strong_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
@@ -38,7 +51,7 @@ package tb_acq_pkg;
   import "DPI-C" function int cuwb_model_acq_block(input int block, input int evaluate);
   import "DPI-C" function int cuwb_model_acq_lag(input int lag, input int field);
   import "DPI-C" function longint cuwb_model_acq_result(input int field);
-  import "DPI-C" function int cuwb_model_acq_strong(input int rank);
+  import "DPI-C" function int cuwb_model_acq_key(input int rank);
   import "DPI-C" function void cuwb_model_acq_cycle(input int valid, input int chip, input int re0, input int im0,
                                                      input int re1, input int im1, input int sym_valid,
                                                      input int sym_start, input int sym_re, input int sym_im,
@@ -175,6 +188,7 @@ package tb_acq_pkg;
   typedef struct {
     int block;
     int lag[ACQ_STRONG];
+    longint key[ACQ_STRONG];
     int re[ACQ_STRONG];
     int im[ACQ_STRONG];
   } strong_t;
@@ -318,9 +332,14 @@ package tb_acq_pkg;
         strong_t list;
         list.block = block;
         for (int k = 0; k < ACQ_STRONG; k++) begin
-          list.lag[k] = cuwb_model_acq_strong(k);
+          longint re;
+          longint im;
+          list.lag[k] = cuwb_model_acq_key(k);
           list.re[k] = cuwb_model_acq_lag(list.lag[k], 0);
           list.im[k] = cuwb_model_acq_lag(list.lag[k], 1);
+          re = list.re[k];
+          im = list.im[k];
+          list.key[k] = (re * re + im * im) >> STRONG_KEY_SHIFT;
         end
         strong_due[outcome_cycle(start)] = list;
       end
@@ -593,19 +612,17 @@ package tb_acq_pkg;
           sb.check(longint'(evt.freq) == cuwb_model_acq_out(OUT_FREQ),
                    $sformatf("freq %0d, model %0d", evt.freq, cuwb_model_acq_out(OUT_FREQ)));
 
-          // strongest lags of the block against the model, in rank order
+          // keyed strongest lags of the block against the model, in rank order
           if (!stopped && strong_due.exists(t)) begin
             strong_t want = strong_due[t];
             for (int k = 0; k < ACQ_STRONG; k++) begin
-              longint re = want.re[k];
-              longint im = want.im[k];
-              longint power = re * re + im * im;
-              sb.check(vif.strong_used[k] && int'(vif.strong_lag[k]) == want.lag[k] &&
-                           longint'(vif.strong_pow[k]) == power && int'(vif.strong_val[k].re) == want.re[k] &&
-                           int'(vif.strong_val[k].im) == want.im[k],
-                       $sformatf("strong list: block %0d rank %0d used %0d lag %0d power %0d (%0d,%0d), model lag %0d power %0d (%0d,%0d)",
-                                 want.block, k, vif.strong_used[k], vif.strong_lag[k], vif.strong_pow[k],
-                                 int'(vif.strong_val[k].re), int'(vif.strong_val[k].im), want.lag[k], power,
+              strong_entry_t got_entry = vif.strong_list[k];
+              sb.check(got_entry.valid && int'(got_entry.lag) == want.lag[k] &&
+                           longint'(got_entry.key) == want.key[k] && int'(got_entry.val.re) == want.re[k] &&
+                           int'(got_entry.val.im) == want.im[k],
+                       $sformatf("strong list: block %0d rank %0d valid %0d lag %0d key %0d (%0d,%0d), model lag %0d key %0d (%0d,%0d)",
+                                 want.block, k, got_entry.valid, got_entry.lag, got_entry.key,
+                                 int'(got_entry.val.re), int'(got_entry.val.im), want.lag[k], want.key[k],
                                  want.re[k], want.im[k]));
             end
             strong_lists++;
@@ -649,10 +666,13 @@ module tb_acq;
 
   acq_if bus (.clk(clk));
 
-  assign bus.strong_used = dut.u_peak.strong_used_r;
-  assign bus.strong_pow  = dut.u_peak.strong_pow_r;
-  assign bus.strong_lag  = dut.u_peak.strong_lag_r;
-  assign bus.strong_val  = dut.u_peak.strong_val_r;
+  assign bus.strong_list = dut.u_strong.list_r;
+
+  // the list is read as raw bits, so a change of the entry layout must stop the run
+  initial begin
+    if ($bits(dut.u_strong.list_r) != $bits(bus.strong_list))
+      $fatal(1, "strong list is %0d bits, testbench expects %0d", $bits(dut.u_strong.list_r), $bits(bus.strong_list));
+  end
 
   cuwb_acq dut (
     .i_clk    (clk),
@@ -747,7 +767,7 @@ module tb_acq;
     pkt.search_timeouts = 1'b1;
     run("noise_only", seed + 3, pkt);
 
-    // equal powers in the strongest-lag list: silence, then a noiseless preamble
+    // equal keys in the strongest-lag list: silence, then a noiseless preamble
     pkt = make(seed + 15, 1);
     pkt.amplitude = 0.0;
     pkt.echo = 0.0;
