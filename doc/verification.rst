@@ -183,6 +183,9 @@ periodic autocorrelation before it is written. Most directed cases keep
 m-sequence codes. ``mp_l31_d4_tern_i3`` and the short-SFD cases use code
 index 3 of length 31 and code index 9 of length 127 of the same clause, read
 from ``dv/tests/fixtures`` through the ``code_file`` key of the channel model.
+These two codes were copied from public implementations of the standard that
+agree with each other, not read from the standard's own table, and each has
+ideal periodic autocorrelation.
 
 The checked packet may end in any way. The model decides the expected events,
 status and result registers, and the CIR memories are compared word for word
