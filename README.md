@@ -214,7 +214,10 @@ failing.
 - With an SFD shorter than 6 symbols and a code of 64 or more elements, the
   pass of the block just before the SFD can complete after the match and is
   not used (design review 33), about 15% of SFD positions at length 127 and
-  spread 4. No case covers it.
+  spread 4. `mp_l127_d1_tern_i9_sfd4_fallback` shows the fallback to the
+  block before, and `mp_l127_d1_tern_i9_sfd4_pre_none` and
+  `mp_l127_d4_tern_i9_sfd5_pre_none` show `PRE_NONE` and `INCONSISTENT`
+  when that late block was the only one.
 - Use case 1 at up to 40 ppm misses its target after two attempts:
   1,140 of 1,277 packets within 0.3 ns (89.27%, model engine, a stopped
   partial count that cannot reach 95% at 2,000). Of the 137 misses, 84 lie
@@ -259,11 +262,12 @@ failing.
   (design review 38).
 - The edge-tap rule of the first-path interpolation uses the curvature (223)
   of the raised-cosine pulse of roll-off 0.8, so another pulse needs another
-  constant. No unit case reaches its limit at tap 0 or its clamp at an edge
-  tap.
-- The directed top-level cases use ±1 m-sequence codes. Ternary codes with
-  ideal periodic autocorrelation (lengths 31, 52, 91 and 124) reach the block
-  only in the random packets, and no ternary code of length 127 is used.
+  constant.
+- Most directed top-level cases use ±1 m-sequence codes. Four use ternary
+  codes of the standard (length 31 index 3, length 127 index 9), which were
+  copied from public implementations that agree with each other rather than
+  read from the standard's table. The built ternary codes of lengths 52, 91
+  and 124 reach the block only in the random packets.
 - A random packet is drawn by the `z3` solver that Verilator calls, so another
   solver version can draw another packet from the same seed. A failing seed
   is therefore kept as a directed case file.
@@ -287,9 +291,8 @@ failing.
   to it.
 - Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
   accumulator in `cuwb_fe` (25 bits), the preamble CIR read-modify-write add
-  (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). The
-  strongest-lag list and the peak search of `cuwb_acq_peak` compare 39-bit
-  powers in one stage, and `cuwb_fp` compares nine kept block ends of 26 bits
+  (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). The peak
+  search of `cuwb_acq_peak` compares 39-bit powers in one stage, and `cuwb_fp` compares nine kept block ends of 26 bits
   with the RMARKER in one stage at the SFD match.
 - Synthesis of `cuwb_acq`, `cuwb_sts_corr` and `cuwb_seg_comb` at full size
   and of the whole block has not been repeated on this revision, and
@@ -317,11 +320,11 @@ failing.
 - The interferer-detected cover point of `make coverage` is read from the
   model's notch trace on the same stimulus, not from `RES_NBI`.
 - `cuwb_acq_vangle` repeats the sequential angle CORDIC of
-  `cuwb_fe_nbi_cordic` behind its own input scaling, and the unit testbench
-  package repeats the random-number class of the top-level testbench. One
-  module and one class should serve both. In `cuwb_acq_peak` the scaled
-  comparison of the confirmation test repeats the pipeline of the detection
-  test and could be one submodule instantiated twice.
+  `cuwb_fe_nbi_cordic` behind its own input scaling. One module should serve
+  both.
+- The model still forms the power-ordered strongest-lag list of the peak
+  drain, which the RTL no longer has, and prints it in its trace. No check
+  reads it.
 - `scripts/mutants.py` now draws with simpler rules than the ones that drew
   the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
   reproduce those rows. Later draws only add rows.
