@@ -285,6 +285,7 @@ module cuwb_acq_peak
 
   cuwb_acq_ratio u_det_ratio (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_shift     (step_shift),
       .i_clamp     (step_clamp),
       .i_left      (step_left),
@@ -300,6 +301,7 @@ module cuwb_acq_peak
 
   cuwb_acq_ratio u_conf_ratio (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_shift     (step_shift),
       .i_clamp     (step_clamp),
       .i_left      (step_left),

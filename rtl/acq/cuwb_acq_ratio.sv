@@ -10,6 +10,7 @@ module cuwb_acq_ratio
     localparam int LEFT_W = LOW_W + LAG_W
 ) (
     input logic i_clk,
+    input logic i_rst_n,
 
     input logic i_shift,
     input logic i_clamp,
@@ -72,18 +73,18 @@ module cuwb_acq_ratio
 
 `ifndef SYNTHESIS
   property p_one_step;
-    @(posedge i_clk) $onehot0({i_shift, i_clamp, i_left, i_right, i_compare});
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_shift, i_clamp, i_left, i_right, i_compare});
   endproperty
   a_one_step :
   assert property (p_one_step);
 
   // split products against the whole ones
   property p_right_product;
-    @(posedge i_clk) ($past(i_clamp) && i_left) |=>
+    @(posedge i_clk) disable iff (!i_rst_n) ($past(i_clamp) && i_left) |=>
         (right_r == RIGHT_W'($past(i_off_scaled, 2) * $past(i_factor, 2)));
   endproperty
   property p_left_product;
-    @(posedge i_clk) ($past(i_left) && i_right) |=>
+    @(posedge i_clk) disable iff (!i_rst_n) ($past(i_left) && i_right) |=>
         (left_r == LEFT_W'($past(scaled_r, 2) * $past(i_off_count, 2)));
   endproperty
   a_right_product :
