@@ -136,30 +136,32 @@ no wires. Setup is the worst over register and output endpoints, and hold is
 given at register endpoints. Every unit shows about -22 ps (WC) and -66 ps
 (BC) of hold at its output ports, because before placement the launching
 flops have no clock-tree delay while the port constraint carries 60 ps of it,
-so output hold is left to the layout. The revision column says which RTL was
-synthesized: `cuwb_fe` and `cuwb_sts_feed` are unchanged since, while this
-revision changes the SFD matcher, the first-path freeze and two register
-fields after the runs of `cuwb_sfd`, `cuwb_fp` and `cuwb_csr`.
+so output hold is left to the layout. Every unit was synthesized from the RTL
+of this revision. `cuwb_acq` was run before the unread strongest-lag list of
+its peak drain and an unused port were removed and its ratio checks were held
+in reset, which leaves its netlist unchanged because synthesis had already
+dropped that list.
 
-| Unit | Revision | Cells | Area (um2) | Flops | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
-|---|---|---|---|---|---|---|---|---|
-| cuwb_fe | this | 64,991 | 10,061 | 4,955 | 133.2 | 40.9 | 690.2 | -15.8 |
-| cuwb_sts_feed | this | 5,602 | 761 | 864 | 179.9 | 55.0 | 453.6 | 17.2 |
-| cuwb_sfd | previous | 39,040 | 7,540 | 5,564 | 178.2 | 53.8 | 734.1 | -1.5 |
-| cuwb_fp | previous | 206,487 | 23,904 | 12,705 | 269.8 | 54.7 | 781.0 | 17.0 |
-| cuwb_csr | previous | 12,548 | 1,676 | 1,879 | 467.7 | 73.7 | 588.9 | 26.3 |
+| Unit | Cells | Area (um2) | Flops | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
+|---|---|---|---|---|---|---|---|
+| cuwb_fe | 64,991 | 10,061 | 4,961 | 133.2 | 40.9 | 690.2 | -15.8 |
+| cuwb_acq | 467,604 | 64,371 | 74,881 | 75.6 | 53.8 | 678.7 | 16.7 |
+| cuwb_sfd | 47,973 | 8,786 | 6,553 | 242.1 | 53.8 | 761.3 | -1.5 |
+| cuwb_sts_feed | 5,602 | 761 | 864 | 179.9 | 55.0 | 453.6 | 17.2 |
+| cuwb_sts_corr | 206,550 | 25,707 | 27,443 | 757.8 | 53.8 | 1,015.7 | 16.7 |
+| cuwb_seg_comb | 71,590 | 11,155 | 8,807 | 5.4 | 35.0 | 648.0 | -18.5 |
+| cuwb_fp | 210,750 | 24,499 | 13,173 | 242.8 | 53.8 | 758.7 | 16.7 |
+| cuwb_csr | 12,654 | 1,690 | 1,898 | 541.6 | 73.7 | 623.2 | 26.3 |
+| sum of the units | 1,087,714 | 147,030 | 138,580 | | | | |
 
-`cuwb_fe` missed setup at the slow corner by 44.3 ps on the previous
-revision, from the configuration port through the shift of the DC
-accumulator and its add, so the shift is now taken from a register. The two
+Every unit meets setup at both corners before placement. The tightest are
+`cuwb_seg_comb` (5.4 ps, a term register of the combiner datapath) and
+`cuwb_acq` (75.6 ps, a split product of the candidate ratio test). The
 negative hold figures at the fast corner are flop to register-file macro
-inputs (`wdata_in`, `wen_in`), left to the hold repair of the layout.
-`cuwb_acq`, `cuwb_sts_corr` and `cuwb_seg_comb` were not synthesized at full
-size on this revision, and the flat run of the whole block (`make synth`) was
-stopped in technology mapping after 1 h 53 min on the shared machine. An
-earlier revision, before the frequency sweep, the carrier loop and the
-tap-pair search, had 450,205 cells in `cuwb_acq`, 220,215 in `cuwb_sts_corr`,
-89,039 in `cuwb_seg_comb` and 890,798 for the whole block.
+inputs (`wdata_in`, `wen_in`), left to the hold repair of the layout. The
+flat run of the whole block (`make synth` with `cuwb_top`) has not been
+repeated since it was stopped in technology mapping after 1 h 53 min, so the
+last row is the sum of the unit runs.
 
 Layout (`make pnr`) runs the stock flow on one unit at a time from
 `syn/config.mk` and `syn/constraint.sdc`, and slack at each corner comes from
@@ -294,11 +296,10 @@ failing.
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). The peak
   search of `cuwb_acq_peak` compares 39-bit powers in one stage, and `cuwb_fp` compares nine kept block ends of 26 bits
   with the RMARKER in one stage at the SFD match.
-- Synthesis of `cuwb_acq`, `cuwb_sts_corr` and `cuwb_seg_comb` at full size
-  and of the whole block has not been repeated on this revision, and
-  `cuwb_sfd`, `cuwb_fp` and `cuwb_csr` were synthesized on the previous one.
-  The flat run did not finish technology mapping in 1 h 53 min on the shared
-  machine.
+- The whole block has not been synthesized flat (`make synth` with
+  `cuwb_top`). The last attempt did not finish technology mapping in
+  1 h 53 min on the shared machine, so the synthesis figures are those of the
+  eight units run one by one (about 1.09 million cells in all).
 - The layout of `cuwb_csr` stops in clock-tree synthesis after two attempts:
   inputs captured straight into result flops need more hold buffers than the
   flow allows, and the worst hold slack left is -11.7 ps. `cuwb_sfd` did not
