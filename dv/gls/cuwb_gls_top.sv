@@ -4,8 +4,6 @@ module cuwb_gls_top;
   localparam int MAX_CHIPS = 1 << 20;
   localparam int MAX_BEATS = 1 << 14;
   localparam int MAX_REGS = 64;
-  localparam int RESET_CYCLES = 8;
-  localparam int WAIT_LIMIT = 64;
   localparam logic [11:0] REG_CTRL = 12'h008;
   localparam logic [11:0] REG_STATUS = 12'h00C;
   localparam logic [11:0] REG_EVENTS = 12'h010;
@@ -14,29 +12,7 @@ module cuwb_gls_top;
   localparam logic [31:0] CTRL_START = 32'h1;
   localparam logic [31:0] CTRL_FLUSH = 32'h4;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic signed [7:0] adc_i0 = '0;
-  logic signed [7:0] adc_q0 = '0;
-  logic signed [7:0] adc_i1 = '0;
-  logic signed [7:0] adc_q1 = '0;
-  logic adc_sat = 1'b0;
-  logic [5:0] adc_gain = '0;
-  logic agc_hold;
-  logic sts_tvalid = 1'b0;
-  logic sts_tready;
-  logic [31:0] sts_tdata = '0;
-  logic sts_tlast = 1'b0;
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [11:0] paddr = '0;
-  logic [31:0] pwdata = '0;
-  logic [3:0] pstrb = '0;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic irq;
+`include "cuwb_gls_dut.svh"
 
   // stimulus folder of the channel model, one ADC pair as {sat, gain, i0, q0, i1, q1}
   logic [38:0] adc_pair [MAX_CHIPS];
@@ -61,36 +37,6 @@ module cuwb_gls_top;
   bit beat_taken;
   bit stream_on;
   int errors;
-
-  always #1 clk = ~clk;
-
-  cuwb_top dut (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_adc_valid (1'b1),
-    .i_adc_i0    (adc_i0),
-    .i_adc_q0    (adc_q0),
-    .i_adc_i1    (adc_i1),
-    .i_adc_q1    (adc_q1),
-    .i_adc_sat   (adc_sat),
-    .i_adc_gain  (adc_gain),
-    .o_agc_hold  (agc_hold),
-    .i_sts_tvalid(sts_tvalid),
-    .o_sts_tready(sts_tready),
-    .i_sts_tdata (sts_tdata),
-    .i_sts_tlast (sts_tlast),
-    .i_psel      (psel),
-    .i_penable   (penable),
-    .i_pwrite    (pwrite),
-    .i_paddr     (paddr),
-    .i_pwdata    (pwdata),
-    .i_pstrb     (pstrb),
-    .i_pprot     (3'b000),
-    .o_prdata    (prdata),
-    .o_pready    (pready),
-    .o_pslverr   (pslverr),
-    .o_irq       (irq)
-  );
 
   function automatic bit load();
     int fd;
@@ -158,41 +104,18 @@ module cuwb_gls_top;
     {sts_tlast, sts_tdata} <= beat < beats ? beat_word[beat] : 33'h0;
   end
 
-  task automatic next_cycle();
-    @(posedge clk);
-    #0.2;
-  endtask
-
   task automatic apb(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata);
-    int waited = 0;
-    bit done = 1'b0;
+    logic slverr;
+    bit done;
 
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? wdata : 32'h0;
-    pstrb = write ? 4'hF : 4'h0;
-    next_cycle();
-    penable = 1'b1;
-    while (!done && waited < WAIT_LIMIT) begin
-      @(negedge clk);
-      waited++;
-      done = pready === 1'b1;
-      rdata = prdata;
-      if (done && pslverr !== 1'b0) begin
-        errors++;
-        $display("MISMATCH o_pslverr %b at 0x%03h", pslverr, addr);
-      end
-      next_cycle();
-    end
+    apb_transfer(write, addr, wdata, rdata, slverr, done);
     if (!done) begin
       errors++;
       $display("MISMATCH no o_pready within %0d cycles at 0x%03h", WAIT_LIMIT, addr);
+    end else if (slverr !== 1'b0) begin
+      errors++;
+      $display("MISMATCH o_pslverr %b at 0x%03h", slverr, addr);
     end
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
   endtask
 
   task automatic dump_reg(logic [11:0] addr, logic [31:0] mask);

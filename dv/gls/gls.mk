@@ -1,43 +1,110 @@
 GLS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 GLS_BUILD ?= $(GLS_ROOT)/build/gls
-# GLS_UNITS=1 takes the stand-in of cuwb_gls_units.v and the unit netlists of
-# make synth SYN_DESIGN=cuwb_<unit>, with % in GLS_UNIT_WORK for the unit
+# GLS_UNITS=1 takes the top level of the RTL, which only wires the units, and
+# the unit netlists of make synth SYN_DESIGN=cuwb_<unit>, with % in
+# GLS_UNIT_WORK for the unit
 GLS_UNITS ?= 0
 GLS_UNIT_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-syn-cuwb_%
-GLS_UNIT_NETLIST = $(GLS_ROOT)/dv/gls/cuwb_gls_units.v \
-  $(foreach unit,fe sfd sts_feed csr,$(subst %,$(unit),$(GLS_UNIT_WORK))/results/asap7/cuwb/base/1_2_yosys.v)
-GLS_NETLIST ?= $(if $(filter 1,$(GLS_UNITS)),$(GLS_UNIT_NETLIST),$(SYN_RESULTS)/1_2_yosys.v)
+GLS_UNIT_NAMES := fe acq sfd sts_feed sts_corr seg_comb fp csr
+GLS_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 GLS_CASE ?= los_l31_d4_seg1
 GLS_CIR ?= 1
-GLS_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_MODELS = $(wildcard $(GLS_STDCELL)/*RVT*.v) $(GLS_STDCELL)/empty.v $(GLS_ROOT)/syn/fakeregfile_128x64.sv
-GLS_IVERILOG := iverilog -g2012
+GLS_SEED ?= 1
+GLS_JOBS ?= 2
+GLS_OPT ?= -O1
+GLS_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GLS_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GLS_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+GLS_MACROS := $(GLS_ROOT)/syn/fakeregfile_128x64.sv
+
+ifeq ($(GLS_UNITS),1)
+GLS_MODE := units
+GLS_MODULES := $(addprefix cuwb_,$(GLS_UNIT_NAMES))
+GLS_WIRING := $(GLS_ROOT)/rtl/pkg/cuwb_pkg.sv $(GLS_ROOT)/rtl/top/cuwb_top.sv
+$(foreach unit,$(GLS_UNIT_NAMES),$(eval \
+  GLS_SOURCE_cuwb_$(unit) := $(subst %,$(unit),$(GLS_UNIT_WORK))/results/asap7/cuwb/base/1_2_yosys.v))
+else
+GLS_MODE := block
+GLS_MODULES := cuwb_top
+GLS_WIRING :=
+GLS_SOURCE_cuwb_top := $(GLS_NETLIST)
+endif
+
+GLS_FLAT := $(foreach module,$(GLS_MODULES),$(GLS_BUILD)/flat/$(GLS_MODE)/$(module).v)
+GLS_SIM_SRC = $(GLS_WIRING) $(GLS_FLAT) $(GLS_MACROS)
+GLS_OBJ := $(GLS_BUILD)/obj_$(GLS_MODE)
+GLS_BIN := $(GLS_OBJ)/Vcuwb_gls_top
 GLS_RUN := $(GLS_BUILD)/$(GLS_CASE)
+GLS_TIME = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "$(2): wall %e s, peak %M kB" -a -o $(1))
 
-.PHONY: gls-reset gls-top gls-netlist
+# Verilator only runs two states, so X from reset is left to the Icarus run.
+# Every register starts at a random value instead, and the width warnings stay
+# on because they catch a unit netlist whose ports no longer match the RTL.
+GLS_VFLAGS := --binary --timing --timescale 1ns/1ps -DSYNTHESIS --top-module cuwb_gls_top \
+  -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-SYMRSVDWORD -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
+  --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 \
+  -I$(GLS_ROOT)/dv/gls -Mdir $(GLS_OBJ) -o Vcuwb_gls_top \
+  -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# the netlist of make synth, or another one named by GLS_NETLIST
+.PHONY: gls-reset gls-top gls-netlist gls-build
+
 gls-netlist:
-	@command -v iverilog > /dev/null || { echo "missing tool: iverilog"; exit 1; }
-	@for file in $(GLS_NETLIST); do \
+	@for file in $(foreach module,$(GLS_MODULES),$(GLS_SOURCE_$(module))); do \
 	  [ -f $$file ] || { echo "no netlist at $$file, run make synth first"; exit 1; }; \
 	done
-	@[ -f $(GLS_STDCELL)/empty.v ] || { echo "no cell models in $(GLS_STDCELL)"; exit 1; }
+	@[ -n "$(GLS_LIBERTY)" ] || { echo "no ASAP7 Liberty files in $(GLS_LIB_DIR)"; exit 1; }
 	@mkdir -p $(GLS_BUILD)
 
-gls-reset: gls-netlist
-	$(GLS_IVERILOG) -s cuwb_gls_reset -o $(GLS_BUILD)/reset.vvp $(GLS_ROOT)/dv/gls/cuwb_gls_reset.sv \
-	  $(GLS_NETLIST) $(GLS_MODELS) 2>&1 | { grep -v 'sorry: ifnone' || true; } | tee $(GLS_BUILD)/reset_build.log
-	vvp -n $(GLS_BUILD)/reset.vvp | tee $(GLS_BUILD)/reset.log
+# Each netlist is flattened onto the functions and flip-flops that Yosys reads
+# from the Liberty files of the slow corner, which make synth maps to. The
+# register-file macro stays an instance of its behavioural model. A cell
+# without a function (the clock gates) is missing from the library, so
+# hierarchy stops on it rather than leave its output undriven.
+define GLS_FLAT_RULE
+$(GLS_BUILD)/flat/$(GLS_MODE)/$(1).v: $(GLS_SOURCE_$(1))
+	@mkdir -p $$(dir $$@)
+	TMPDIR=/tmp $(YOSYS) -q -l $$(@:.v=.log) -p "\
+	  read_liberty -ignore_miss_func $(GLS_LIBERTY); \
+	  read_verilog -sv -lib $(GLS_MACROS); \
+	  read_verilog $$<; \
+	  hierarchy -check -top $(1); \
+	  flatten; \
+	  hierarchy -top $(1); \
+	  opt_clean -purge; \
+	  check -assert; \
+	  stat; \
+	  write_verilog -noattr $$@.tmp"
+	@mv $$@.tmp $$@
+endef
+$(foreach module,$(GLS_MODULES),$(eval $(call GLS_FLAT_RULE,$(module))))
+
+gls-build: $(GLS_BIN)
+
+$(GLS_BIN): $(GLS_FLAT) $(GLS_WIRING) $(GLS_MACROS) $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv \
+  $(GLS_ROOT)/dv/gls/cuwb_gls_dut.svh $(GLS_ROOT)/dv/gls/gls.mk
+	@mkdir -p $(GLS_OBJ)
+	@rm -f $(GLS_OBJ)/time.txt
+	$(call GLS_TIME,$(GLS_OBJ)/time.txt,build) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) --build-jobs $(GLS_JOBS) \
+	  $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv $(GLS_SIM_SRC) > $(GLS_OBJ)/build.log 2>&1 \
+	  || { rm -f $@; grep -E '^%(Error|Warning)' $(GLS_OBJ)/build.log | head -40; tail -5 $(GLS_OBJ)/build.log; exit 1; }
+	@cat $(GLS_OBJ)/time.txt 2>/dev/null || true
+
+# X from the start in Icarus, on the same flattened netlist
+gls-reset: gls-netlist $(GLS_FLAT)
+	@command -v iverilog > /dev/null || { echo "missing tool: iverilog"; exit 1; }
+	@rm -f $(GLS_BUILD)/reset_time.txt
+	$(call GLS_TIME,$(GLS_BUILD)/reset_time.txt,compile) iverilog -g2012 -DSYNTHESIS -I$(GLS_ROOT)/dv/gls \
+	  -s cuwb_gls_reset -o $(GLS_BUILD)/reset.vvp $(GLS_ROOT)/dv/gls/cuwb_gls_reset.sv $(GLS_SIM_SRC) \
+	  2>&1 | tee $(GLS_BUILD)/reset_build.log
+	$(call GLS_TIME,$(GLS_BUILD)/reset_time.txt,run) vvp -n $(GLS_BUILD)/reset.vvp | tee $(GLS_BUILD)/reset.log
+	@cat $(GLS_BUILD)/reset_time.txt 2>/dev/null || true
 	@grep -q '^RESULT PASS' $(GLS_BUILD)/reset.log
 
-gls-top: gls-netlist $(MODEL_LIB)
+gls-top: gls-netlist $(GLS_BIN) $(MODEL_LIB)
 	@rm -rf $(GLS_RUN) && mkdir -p $(GLS_RUN)
 	python3 $(GLS_ROOT)/dv/chan/cuwb_chan.py $(GLS_ROOT)/dv/tests/cases/$(GLS_CASE).txt $(GLS_RUN)/stim
 	$(MODEL_CXX) -O2 -std=c++17 -Wall -Wextra $(MODEL_INC) -o $(GLS_BUILD)/gls_check \
 	  $(GLS_ROOT)/dv/gls/gls_check.cpp $(MODEL_LIB)
-	$(GLS_IVERILOG) -s cuwb_gls_top -o $(GLS_BUILD)/top.vvp $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv \
-	  $(GLS_NETLIST) $(GLS_MODELS) 2>&1 | { grep -v 'sorry: ifnone' || true; } | tee $(GLS_BUILD)/top_build.log
-	vvp -n $(GLS_BUILD)/top.vvp +stim=$(GLS_RUN)/stim +dump=$(GLS_RUN)/dump.txt +cir=$(GLS_CIR) \
-	  | tee $(GLS_RUN)/sim.log
+	$(call GLS_TIME,$(GLS_RUN)/time.txt,run) $(GLS_BIN) +stim=$(GLS_RUN)/stim +dump=$(GLS_RUN)/dump.txt \
+	  +cir=$(GLS_CIR) +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2 | tee $(GLS_RUN)/sim.log
+	@cat $(GLS_RUN)/time.txt 2>/dev/null || true
 	$(GLS_BUILD)/gls_check $(GLS_RUN)/stim $(GLS_RUN)/dump.txt | tee $(GLS_RUN)/check.log
