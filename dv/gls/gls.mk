@@ -11,9 +11,9 @@ GLS_CASE ?= los_l31_d4_seg1
 GLS_CIR ?= 1
 GLS_SEED ?= 1
 GLS_JOBS ?= 2
-GLS_OPT ?= -O1
-GLS_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-GLS_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GLS_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+GLS_OPT ?= -O0
+GLS_LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GLS_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GLS_LIBERTY_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
 GLS_MACROS := $(GLS_ROOT)/syn/fakeregfile_128x64.sv
 
 ifeq ($(GLS_UNITS),1)
@@ -32,18 +32,27 @@ endif
 GLS_FLAT := $(foreach module,$(GLS_MODULES),$(GLS_BUILD)/flat/$(GLS_MODE)/$(module).v)
 GLS_SIM_SRC = $(GLS_WIRING) $(GLS_FLAT) $(GLS_MACROS)
 GLS_OBJ := $(GLS_BUILD)/obj_$(GLS_MODE)
+GLS_LIBS := $(foreach module,$(GLS_MODULES),$(GLS_OBJ)/$(module)/lib$(module).a)
 GLS_BIN := $(GLS_OBJ)/Vcuwb_gls_top
 GLS_RUN := $(GLS_BUILD)/$(GLS_CASE)
-GLS_TIME = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "$(2): wall %e s, peak %M kB" -a -o $(1))
+GLS_TIME = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "$(2) wall %e s peak %M kB" -a -o $(1))
+
+# Every netlist is verilated on its own into a library, because Verilator
+# needs about 5 kB per gate and the whole block has some 2.5 million. The
+# testbench then sees each library through the wrapper module that Verilator
+# writes for it. The generated files are compiled one by one, since a few
+# large groups keep gcc busy for an hour.
+GLS_LIB_VFLAGS := --cc --build -Wno-lint -Wno-style -Wno-UNOPTFLAT --x-assign unique --x-initial unique \
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+  -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(GLS_JOBS) --build-jobs $(GLS_JOBS)
 
 # Verilator only runs two states, so X from reset is left to the Icarus run.
 # Every register starts at a random value instead, and the width warnings stay
 # on because they catch a unit netlist whose ports no longer match the RTL.
 GLS_VFLAGS := --binary --timing --timescale 1ns/1ps -DSYNTHESIS --top-module cuwb_gls_top \
-  -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-SYMRSVDWORD -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
-  --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 \
-  -I$(GLS_ROOT)/dv/gls -Mdir $(GLS_OBJ) -o Vcuwb_gls_top \
-  -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
+  --x-assign unique --x-initial unique -I$(GLS_ROOT)/dv/gls -Mdir $(GLS_OBJ) -o Vcuwb_gls_top \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(GLS_JOBS) --build-jobs $(GLS_JOBS)
 
 .PHONY: gls-reset gls-top gls-netlist gls-build
 
@@ -51,7 +60,7 @@ gls-netlist:
 	@for file in $(foreach module,$(GLS_MODULES),$(GLS_SOURCE_$(module))); do \
 	  [ -f $$file ] || { echo "no netlist at $$file, run make synth first"; exit 1; }; \
 	done
-	@[ -n "$(GLS_LIBERTY)" ] || { echo "no ASAP7 Liberty files in $(GLS_LIB_DIR)"; exit 1; }
+	@[ -n "$(GLS_LIBERTY)" ] || { echo "no ASAP7 Liberty files in $(GLS_LIBERTY_DIR)"; exit 1; }
 	@mkdir -p $(GLS_BUILD)
 
 # Each netlist is flattened onto the functions and flip-flops that Yosys reads
@@ -77,14 +86,24 @@ $(GLS_BUILD)/flat/$(GLS_MODE)/$(1).v: $(GLS_SOURCE_$(1))
 endef
 $(foreach module,$(GLS_MODULES),$(eval $(call GLS_FLAT_RULE,$(module))))
 
+define GLS_LIB_RULE
+$(GLS_OBJ)/$(1)/lib$(1).a: $(GLS_BUILD)/flat/$(GLS_MODE)/$(1).v $(GLS_MACROS)
+	@rm -rf $$(dir $$@) && mkdir -p $$(dir $$@)
+	$$(call GLS_TIME,$$(dir $$@)time.txt,$(1)) verilator $(GLS_LIB_VFLAGS) --top-module $(1) --lib-create $(1) \
+	  -Mdir $$(dir $$@) $$^ > $$(dir $$@)build.log 2>&1 \
+	  || { grep -E '^%(Error|Warning)' $$(dir $$@)build.log | head -40; tail -5 $$(dir $$@)build.log; exit 1; }
+	@cat $$(dir $$@)time.txt 2>/dev/null || true
+endef
+$(foreach module,$(GLS_MODULES),$(eval $(call GLS_LIB_RULE,$(module))))
+
 gls-build: $(GLS_BIN)
 
-$(GLS_BIN): $(GLS_FLAT) $(GLS_WIRING) $(GLS_MACROS) $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv \
-  $(GLS_ROOT)/dv/gls/cuwb_gls_dut.svh $(GLS_ROOT)/dv/gls/gls.mk
-	@mkdir -p $(GLS_OBJ)
+$(GLS_BIN): $(GLS_LIBS) $(GLS_WIRING) $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv $(GLS_ROOT)/dv/gls/cuwb_gls_dut.svh \
+  $(GLS_ROOT)/dv/gls/gls.mk
 	@rm -f $(GLS_OBJ)/time.txt
-	$(call GLS_TIME,$(GLS_OBJ)/time.txt,build) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) --build-jobs $(GLS_JOBS) \
-	  $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv $(GLS_SIM_SRC) > $(GLS_OBJ)/build.log 2>&1 \
+	$(call GLS_TIME,$(GLS_OBJ)/time.txt,testbench) verilator $(GLS_VFLAGS) $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv \
+	  $(GLS_WIRING) $(foreach module,$(GLS_MODULES),$(GLS_OBJ)/$(module)/$(module).sv) $(GLS_LIBS) \
+	  > $(GLS_OBJ)/build.log 2>&1 \
 	  || { rm -f $@; grep -E '^%(Error|Warning)' $(GLS_OBJ)/build.log | head -40; tail -5 $(GLS_OBJ)/build.log; exit 1; }
 	@cat $(GLS_OBJ)/time.txt 2>/dev/null || true
 
