@@ -536,16 +536,26 @@ synth SYN_DESIGN=cuwb_<unit>`` for all eight units, found through
 and the port assertions, which ``SYNTHESIS`` removes, so every simulated gate
 comes from a netlist.
 
-Each netlist is converted by Yosys before simulation. ``read_liberty``
-without ``-lib`` reads the cell functions and flip-flops of the five ASAP7
-RVT Liberty files of the slow corner, which ``make synth`` maps to. The
-netlist is then flattened onto them and written to
-``build/gls/flat/<mode>/<module>.v`` as AND, OR and NOT assignments and
-positive-edge registers without reset or initial value. Only unused wires are
-removed on the way. The clock-gate cells have no function in the Liberty
-files and are not read, so a netlist that uses one stops the conversion. The
-register-file macro stays an instance and is simulated by
-``syn/fakeregfile_128x64.sv``. Delays are zero.
+Each netlist is converted once for each simulator. Both conversions take the
+cell functions from the five ASAP7 RVT Liberty files of the slow corner,
+which ``make synth`` maps to, and neither changes the logic of a cell.
+
+- For Verilator, Yosys reads the Liberty files with ``read_liberty`` without
+  ``-lib``, flattens the netlist onto the functions and flip-flops it finds
+  there, removes unused wires and writes AND, OR and NOT assignments and
+  positive-edge registers to ``build/gls/flat/<mode>/<module>.v``.
+- For Icarus, ``dv/gls/gls_cells.py`` replaces every cell by one continuous
+  assignment of its Liberty function for each output, and a flip-flop by a
+  register clocked on its ``clocked_on`` pin, in
+  ``build/gls/cells/<mode>/<module>.v``. This keeps one net for each cell
+  instead of one for each gate, which Icarus compiles in less time and
+  memory.
+
+The clock-gate cells have no function in the Liberty files, so a netlist that
+uses one stops both conversions. The script also stops on a latch, a
+flip-flop with clear or preset and an unconnected input. The registers have
+no reset and no initial value. The register-file macro stays an instance and
+is simulated by ``syn/fakeregfile_128x64.sv``. Delays are zero.
 
 The testbenches in ``dv/gls`` share the DUT signals and the APB transfer
 (``cuwb_gls_dut.svh``). They change inputs 0.2 ns after the rising edge and
@@ -558,8 +568,8 @@ sample outputs on the falling edge.
    * - Target
      - Check
    * - ``make gls-reset``
-     - Icarus Verilog runs the flattened netlist with four states, so every
-       flop and memory word is X at time zero. Reset is held for 8 cycles.
+     - Icarus Verilog runs the netlist with four states, so every flop and
+       memory word is X at time zero. Reset is held for 8 cycles.
        From the first edge of reset on, ``o_sts_tready``, ``o_pready``,
        ``o_irq`` and ``o_agc_hold`` must be low. For 400 cycles after reset
        these four and ``o_pslverr`` must be known in every cycle. 18 APB

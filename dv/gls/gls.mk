@@ -30,7 +30,7 @@ GLS_SOURCE_cuwb_top := $(GLS_NETLIST)
 endif
 
 GLS_FLAT := $(foreach module,$(GLS_MODULES),$(GLS_BUILD)/flat/$(GLS_MODE)/$(module).v)
-GLS_SIM_SRC = $(GLS_WIRING) $(GLS_FLAT) $(GLS_MACROS)
+GLS_CELLS := $(foreach module,$(GLS_MODULES),$(GLS_BUILD)/cells/$(GLS_MODE)/$(module).v)
 GLS_OBJ := $(GLS_BUILD)/obj_$(GLS_MODE)
 GLS_LIBS := $(foreach module,$(GLS_MODULES),$(GLS_OBJ)/$(module)/lib$(module).a)
 GLS_BIN := $(GLS_OBJ)/Vcuwb_gls_top
@@ -48,9 +48,11 @@ GLS_LIB_VFLAGS := --cc --build -Wno-lint -Wno-style -Wno-UNOPTFLAT --x-assign un
 
 # Verilator only runs two states, so X from reset is left to the Icarus run.
 # Every register starts at a random value instead, and the width warnings stay
-# on because they catch a unit netlist whose ports no longer match the RTL.
+# on because they catch a unit netlist whose ports no longer match the RTL. A
+# wrapper passes every input to every output, so the loops that Verilator then
+# reports between the units are waived.
 GLS_VFLAGS := --binary --timing --timescale 1ns/1ps -DSYNTHESIS --top-module cuwb_gls_top \
-  -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
+  -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-UNOPTFLAT -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
   --x-assign unique --x-initial unique -I$(GLS_ROOT)/dv/gls -Mdir $(GLS_OBJ) -o Vcuwb_gls_top \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(GLS_JOBS) --build-jobs $(GLS_JOBS)
 
@@ -107,13 +109,23 @@ $(GLS_BIN): $(GLS_LIBS) $(GLS_WIRING) $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv $(GLS_R
 	  || { rm -f $@; grep -E '^%(Error|Warning)' $(GLS_OBJ)/build.log | head -40; tail -5 $(GLS_OBJ)/build.log; exit 1; }
 	@cat $(GLS_OBJ)/time.txt 2>/dev/null || true
 
-# X from the start in Icarus, on the same flattened netlist
-gls-reset: gls-netlist $(GLS_FLAT)
+# Icarus takes the netlist with every cell written as one assignment of its
+# Liberty function, which keeps one net for each cell rather than one for each
+# gate and so compiles in less time and memory.
+define GLS_CELLS_RULE
+$(GLS_BUILD)/cells/$(GLS_MODE)/$(1).v: $(GLS_SOURCE_$(1)) $(GLS_ROOT)/dv/gls/gls_cells.py
+	@mkdir -p $$(dir $$@)
+	python3 $(GLS_ROOT)/dv/gls/gls_cells.py $$< $$@.tmp $(GLS_LIBERTY)
+	@mv $$@.tmp $$@
+endef
+$(foreach module,$(GLS_MODULES),$(eval $(call GLS_CELLS_RULE,$(module))))
+
+gls-reset: gls-netlist $(GLS_CELLS)
 	@command -v iverilog > /dev/null || { echo "missing tool: iverilog"; exit 1; }
 	@rm -f $(GLS_BUILD)/reset_time.txt
 	$(call GLS_TIME,$(GLS_BUILD)/reset_time.txt,compile) iverilog -g2012 -DSYNTHESIS -I$(GLS_ROOT)/dv/gls \
-	  -s cuwb_gls_reset -o $(GLS_BUILD)/reset.vvp $(GLS_ROOT)/dv/gls/cuwb_gls_reset.sv $(GLS_SIM_SRC) \
-	  2>&1 | tee $(GLS_BUILD)/reset_build.log
+	  -s cuwb_gls_reset -o $(GLS_BUILD)/reset.vvp $(GLS_ROOT)/dv/gls/cuwb_gls_reset.sv $(GLS_WIRING) $(GLS_CELLS) \
+	  $(GLS_MACROS) 2>&1 | tee $(GLS_BUILD)/reset_build.log
 	$(call GLS_TIME,$(GLS_BUILD)/reset_time.txt,run) vvp -n $(GLS_BUILD)/reset.vvp | tee $(GLS_BUILD)/reset.log
 	@cat $(GLS_BUILD)/reset_time.txt 2>/dev/null || true
 	@grep -q '^RESULT PASS' $(GLS_BUILD)/reset.log

@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+import argparse
+import gzip
+import re
+import sys
+
+GROUP = re.compile(r'^\s*(\w+)\s*\(([^)]*)\)\s*\{')
+ATTRIBUTE = re.compile(r'^\s*(\w+)\s*:\s*"?([^";]*)"?\s*;')
+TOKEN = re.compile(r"\s*(!|\*|\+|\^|&|\||\(|\)|'|[A-Za-z_][A-Za-z0-9_]*|[01])")
+INSTANCE = re.compile(r'^\s*([A-Za-z_][A-Za-z0-9_]*)\s+(\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)\s*\($')
+PIN = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
+OPERATORS = {'!': '~', '*': '&', '&': '&', '+': '|', '|': '|', '^': '^'}
+
+
+class Cell:
+    def __init__(self):
+        self.inputs = set()
+        self.functions = {}
+        self.state = None
+        self.clock = None
+        self.next_state = None
+        self.unsupported = None
+
+
+def read_liberty(paths):
+    cells = {}
+    for path in paths:
+        opener = gzip.open if path.endswith('.gz') else open
+        stack = []
+        with opener(path, 'rt') as text:
+            for line in text:
+                group = GROUP.match(line)
+                if group:
+                    kind, name = group.group(1), group.group(2).strip().strip('"')
+                    stack.append((kind, name))
+                    if kind == 'cell':
+                        cells[name] = Cell()
+                    elif kind == 'ff' and len(stack) == 3:
+                        cells[stack[1][1]].state = [part.strip() for part in name.split(',')]
+                    elif kind in ('latch', 'statetable', 'ff_bank', 'latch_bank') and len(stack) == 3:
+                        cells[stack[1][1]].unsupported = kind
+                    stack = stack if line.count('}') == 0 else stack[:-line.count('}')]
+                    continue
+                attribute = ATTRIBUTE.match(line)
+                if attribute and len(stack) == 3 and stack[0][0] == 'library' and stack[1][0] == 'cell':
+                    cell = cells[stack[1][1]]
+                    kind, name = stack[2]
+                    key, value = attribute.group(1), attribute.group(2).strip()
+                    if kind == 'pin' and key == 'direction' and value == 'input':
+                        cell.inputs.add(name)
+                    elif kind == 'pin' and key == 'function':
+                        cell.functions[name] = value
+                    elif kind == 'ff' and key == 'clocked_on':
+                        cell.clock = value
+                    elif kind == 'ff' and key == 'next_state':
+                        cell.next_state = value
+                    elif kind == 'ff' and key in ('clear', 'preset'):
+                        cell.unsupported = 'ff with ' + key
+                for _ in range(line.count('}')):
+                    stack.pop()
+    return cells
+
+
+def expression(function, values):
+    tokens = []
+    position = 0
+    while position < len(function.rstrip()):
+        token = TOKEN.match(function, position)
+        if not token:
+            raise ValueError(f'cannot read function "{function}"')
+        tokens.append(token.group(1))
+        position = token.end()
+
+    # a space between two operands is an AND in Liberty
+    words = []
+    previous = None
+    for token in tokens:
+        if token == "'":
+            raise ValueError(f'postfix negation in "{function}" is not supported')
+        operand = token not in OPERATORS and token not in '()'
+        if previous is not None and (previous == ')' or previous not in OPERATORS and previous != '(') \
+                and (operand or token in ('(', '!')):
+            words.append('&')
+        if token in OPERATORS:
+            words.append(OPERATORS[token])
+        elif token in '()':
+            words.append(token)
+        elif token in ('0', '1'):
+            words.append("1'b" + token)
+        elif token in values:
+            words.append(values[token])
+        else:
+            raise ValueError(f'function "{function}" names {token}, which has no value')
+        previous = token
+    return ' '.join(words)
+
+
+def translate(cells, source, out):
+    count = 0
+    lines = iter(source)
+    for line in lines:
+        instance = INSTANCE.match(line)
+        if not instance or instance.group(1) not in cells:
+            if not line.lstrip().startswith('(*'):
+                out.write(line)
+            continue
+
+        name = instance.group(1)
+        cell = cells[name]
+        connections = {}
+        targets = {}
+        for pin_line in lines:
+            if pin_line.strip() == ');':
+                break
+            pin = PIN.match(pin_line)
+            if not pin:
+                raise ValueError(f'cannot read the pins of {instance.group(2)}: {pin_line.strip()}')
+            targets[pin.group(1)] = pin.group(2)
+            connections[pin.group(1)] = f'({pin.group(2)})'
+        if cell.unsupported:
+            raise ValueError(f'{name} ({cell.unsupported}) is not supported')
+        missing = cell.inputs - connections.keys()
+        if missing:
+            raise ValueError(f'{instance.group(2)} leaves {", ".join(sorted(missing))} open')
+
+        values = dict(connections)
+        if cell.state:
+            if cell.clock not in ('CLK', '!CLK') or cell.next_state is None:
+                raise ValueError(f'{name} is clocked on "{cell.clock}"')
+            state = f'gls_state_{count}'
+            count += 1
+            edge = 'posedge' if cell.clock == 'CLK' else 'negedge'
+            out.write(f'  reg {state};\n')
+            out.write(f'  always @({edge} {connections["CLK"]}) {state} <= {expression(cell.next_state, values)};\n')
+            values[cell.state[0]] = state
+            if len(cell.state) > 1:
+                values[cell.state[1]] = f'~{state}'
+        for pin, function in sorted(cell.functions.items()):
+            if pin in targets:
+                out.write(f'  assign {targets[pin]} = {expression(function, values)};\n')
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('netlist')
+    parser.add_argument('output')
+    parser.add_argument('liberty', nargs='+')
+    arguments = parser.parse_args()
+
+    cells = read_liberty(arguments.liberty)
+    try:
+        with open(arguments.netlist) as source, open(arguments.output, 'w') as out:
+            if 'gls_state_' in source.read():
+                raise ValueError('the netlist already uses the prefix gls_state_')
+            source.seek(0)
+            translate(cells, source, out)
+    except ValueError as error:
+        sys.exit(f'gls_cells: {error}')
+
+
+if __name__ == '__main__':
+    main()
