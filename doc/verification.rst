@@ -605,11 +605,10 @@ Not yet run
 
 Spoofed packets are run only by ``make accuracy``.
 
-``make gls-top`` has not run on a netlist. The stand-in of four unit netlists
-(about 122,000 cells) ran about 3 cycles per second in Icarus, so the whole
-block of about 890,000 cells would need some 16 hours for the 22,800 cycles
-of ``los_l31_d4_seg1``, and Icarus needs about 10 kB per cell to compile it.
-The reduced sizes of the layout flow are parameters of single units, and the
-model has no reduced sizes, so a reduced netlist cannot be compared with it
-either. The testbench and ``gls_check`` were run against the RTL in
-Verilator, where all 1,046 words matched the model.
+The gate-level targets have run only on the unit netlists (``GLS_UNITS=1``),
+and ``los_l31_d4_seg1`` is the only case run at gate level. A whole-block
+netlist would be verilated as one library of about 2.5 million gates, which at
+the 5.3 kB per gate measured on ``cuwb_acq`` and ``cuwb_fp`` would need about
+13 GB, so ``make gls-top`` has not run on one. The reduced sizes of the layout
+flow are parameters of single units, and the model has no reduced sizes, so a
+reduced netlist cannot be compared with it either.
