@@ -40,8 +40,8 @@ GLS_TIME = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "$(2) wall %e s peak 
 # Every netlist is verilated on its own into a library, because Verilator
 # needs about 5 kB per gate and the whole block has some 2.5 million. The
 # testbench then sees each library through the wrapper module that Verilator
-# writes for it. The generated files are compiled one by one, since a few
-# large groups keep gcc busy for an hour.
+# writes for it. The generated files are compiled one by one, since by default
+# they are joined into one file for each job, tens of megabytes for cuwb_fp.
 GLS_LIB_VFLAGS := --cc --build -Wno-lint -Wno-style -Wno-UNOPTFLAT --x-assign unique --x-initial unique \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
   -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(GLS_JOBS) --build-jobs $(GLS_JOBS)
