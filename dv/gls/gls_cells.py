@@ -97,9 +97,16 @@ def expression(function, values):
 
 def translate(cells, source, out):
     count = 0
+    registers = {}
     lines = iter(source)
     for line in lines:
         instance = INSTANCE.match(line)
+        if line.strip() == 'endmodule':
+            for event, updates in registers.items():
+                out.write(f'  always @({event}) begin\n')
+                out.writelines(updates)
+                out.write('  end\n')
+            registers = {}
         if not instance or instance.group(1) not in cells:
             if not line.lstrip().startswith('(*'):
                 out.write(line)
@@ -131,7 +138,8 @@ def translate(cells, source, out):
             count += 1
             edge = 'posedge' if cell.clock == 'CLK' else 'negedge'
             out.write(f'  reg {state};\n')
-            out.write(f'  always @({edge} {connections["CLK"]}) {state} <= {expression(cell.next_state, values)};\n')
+            registers.setdefault(f'{edge} {connections["CLK"]}', []).append(
+                f'    {state} <= {expression(cell.next_state, values)};\n')
             values[cell.state[0]] = state
             if len(cell.state) > 1:
                 values[cell.state[1]] = f'~{state}'
