@@ -9,6 +9,9 @@ ATTRIBUTE = re.compile(r'^\s*(\w+)\s*:\s*"?([^";]*)"?\s*;')
 TOKEN = re.compile(r"\s*(!|\*|\+|\^|&|\||\(|\)|'|[A-Za-z_][A-Za-z0-9_]*|[01])")
 INSTANCE = re.compile(r'^\s*([A-Za-z_][A-Za-z0-9_]*)\s+(\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)\s*\($')
 PIN = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
+SCALAR = re.compile(r'_[0-9]+_')
+SCALAR_REFERENCE = re.compile(r'(?<![\\\w.$])_[0-9]+_(?![\w$])')
+SCALAR_DECLARATION = re.compile(r'^\s*wire (_[0-9]+_);$')
 OPERATORS = {'!': '~', '*': '&', '&': '&', '+': '|', '|': '|', '^': '^'}
 
 
@@ -95,21 +98,24 @@ def expression(function, values):
     return ' '.join(words)
 
 
-def translate(cells, source, out):
+def translate(cells, source, out, part_size):
     count = 0
-    registers = {}
+    cell_count = 0
+    head = []
+    parts = []
+    registers = []
+    driver_part = {}
     lines = iter(source)
     for line in lines:
         instance = INSTANCE.match(line)
         if line.strip() == 'endmodule':
-            for event, updates in registers.items():
-                out.write(f'  always @({event}) begin\n')
-                out.writelines(updates)
-                out.write('  end\n')
-            registers = {}
+            write_module(head, parts, registers, driver_part, out)
+            head, parts, registers, driver_part = [], [], [], {}
+            cell_count = 0
+            continue
         if not instance or instance.group(1) not in cells:
             if not line.lstrip().startswith('(*'):
-                out.write(line)
+                head.append(line)
             continue
 
         name = instance.group(1)
@@ -130,6 +136,11 @@ def translate(cells, source, out):
         if missing:
             raise ValueError(f'{instance.group(2)} leaves {", ".join(sorted(missing))} open')
 
+        part = cell_count // part_size
+        cell_count += 1
+        if part == len(parts):
+            parts.append([])
+            registers.append({})
         values = dict(connections)
         if cell.state:
             if cell.clock not in ('CLK', '!CLK') or cell.next_state is None:
@@ -137,15 +148,46 @@ def translate(cells, source, out):
             state = f'gls_state_{count}'
             count += 1
             edge = 'posedge' if cell.clock == 'CLK' else 'negedge'
-            out.write(f'  reg {state};\n')
-            registers.setdefault(f'{edge} {connections["CLK"]}', []).append(
-                f'    {state} <= {expression(cell.next_state, values)};\n')
+            parts[part].append(f'    reg {state};\n')
+            registers[part].setdefault(f'{edge} {connections["CLK"]}', []).append(
+                f'      {state} <= {expression(cell.next_state, values)};\n')
             values[cell.state[0]] = state
             if len(cell.state) > 1:
                 values[cell.state[1]] = f'~{state}'
         for pin, function in sorted(cell.functions.items()):
             if pin in targets:
-                out.write(f'  assign {targets[pin]} = {expression(function, values)};\n')
+                target = targets[pin].strip()
+                if SCALAR.fullmatch(target):
+                    driver_part[target] = part
+                parts[part].append(f'    assign {target} = {expression(function, values)};\n')
+    out.writelines(head)
+
+
+# Icarus looks a signal up by a linear search of its scope, so the nets that
+# yosys named _<n>_ are declared in the generate block of their driving cell
+# and reached from elsewhere by a hierarchical name.
+def write_module(head, parts, registers, driver_part, out):
+    def rename(text, part):
+        return SCALAR_REFERENCE.sub(
+            lambda match: match.group(0) if driver_part.get(match.group(0), part) == part
+            else f'gls_part_{driver_part[match.group(0)]}.{match.group(0)}', text)
+
+    for line in head:
+        declaration = SCALAR_DECLARATION.match(line)
+        if declaration and declaration.group(1) in driver_part:
+            continue
+        out.write(rename(line, None))
+
+    for part, lines in enumerate(parts):
+        out.write(f'  if (1) begin : gls_part_{part}\n')
+        out.writelines(f'    wire {net};\n' for net, owner in driver_part.items() if owner == part)
+        out.writelines(rename(line, part) for line in lines)
+        for event, updates in registers[part].items():
+            out.write(f'    always @({rename(event, part)}) begin\n')
+            out.writelines(rename(update, part) for update in updates)
+            out.write('    end\n')
+        out.write('  end\n')
+    out.write('endmodule\n')
 
 
 def main():
@@ -153,6 +195,7 @@ def main():
     parser.add_argument('netlist')
     parser.add_argument('output')
     parser.add_argument('liberty', nargs='+')
+    parser.add_argument('--part-size', type=int, default=4096)
     arguments = parser.parse_args()
 
     cells = read_liberty(arguments.liberty)
@@ -161,7 +204,7 @@ def main():
             if 'gls_state_' in source.read():
                 raise ValueError('the netlist already uses the prefix gls_state_')
             source.seek(0)
-            translate(cells, source, out)
+            translate(cells, source, out, arguments.part_size)
     except ValueError as error:
         sys.exit(f'gls_cells: {error}')
 
