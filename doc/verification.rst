@@ -549,7 +549,13 @@ which ``make synth`` maps to, and neither changes the logic of a cell.
   register clocked on its ``clocked_on`` pin, in
   ``build/gls/cells/<mode>/<module>.v``. This keeps one net for each cell
   instead of one for each gate, which Icarus compiles in less time and
-  memory.
+  memory. The cells are taken in blocks of 4,096, and the nets named
+  ``_<n>_`` by Yosys and the registers of each block are declared in a
+  generate block of their own (``gls_part_<k>``), with one always block for
+  each clock. Other blocks reach these nets by hierarchical names. Icarus
+  searches the signals of a scope linearly and merges the events of a clock
+  slowly, so a unit netlist in one scope did not compile within half an
+  hour.
 
 The clock-gate cells have no function in the Liberty files, so a netlist that
 uses one stops both conversions. The script also stops on a latch, a

@@ -18,6 +18,7 @@ OPERATORS = {'!': '~', '*': '&', '&': '&', '+': '|', '|': '|', '^': '^'}
 class Cell:
     def __init__(self):
         self.inputs = set()
+        self.outputs = set()
         self.functions = {}
         self.state = None
         self.clock = None
@@ -51,6 +52,8 @@ def read_liberty(paths):
                     key, value = attribute.group(1), attribute.group(2).strip()
                     if kind == 'pin' and key == 'direction' and value == 'input':
                         cell.inputs.add(name)
+                    elif kind == 'pin' and key == 'direction' and value == 'output':
+                        cell.outputs.add(name)
                     elif kind == 'pin' and key == 'function':
                         cell.functions[name] = value
                     elif kind == 'ff' and key == 'clocked_on':
@@ -135,6 +138,9 @@ def translate(cells, source, out, part_size):
         missing = cell.inputs - connections.keys()
         if missing:
             raise ValueError(f'{instance.group(2)} leaves {", ".join(sorted(missing))} open')
+        silent = (cell.outputs & connections.keys()) - cell.functions.keys()
+        if silent:
+            raise ValueError(f'{name} has no function for {", ".join(sorted(silent))}')
 
         part = cell_count // part_size
         cell_count += 1
