@@ -6,7 +6,9 @@ GLS_BUILD ?= $(GLS_ROOT)/build/gls
 GLS_UNITS ?= 0
 GLS_UNIT_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-syn-cuwb_%
 GLS_UNIT_NAMES := fe acq sfd sts_feed sts_corr seg_comb fp csr
-GLS_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+# the rules below are read before the synthesis variables of the Makefile, so
+# the default work folder of make synth is spelt out here
+GLS_NETLIST ?= $(or $(TMPDIR),/tmp)/cuwb-syn-cuwb_top/results/asap7/cuwb/base/1_2_yosys.v
 GLS_CASE ?= los_l31_d4_seg1
 GLS_CIR ?= 1
 GLS_SEED ?= 1
