@@ -88,8 +88,8 @@ from `make lint` to `make mutants` and prints the time of each step.
 | `make accuracy` | the full channel counts of the use cases, outside CI |
 | `make synth` | synthesis and timing on ASAP7 with the OpenROAD flow, outside CI |
 | `make pnr` | layout of the units named in `PNR_UNITS` with the same flow, and one table of the results, outside CI |
-| `make gls-reset` | the synthesized netlist started from X in Icarus, checking that every control output is known after reset, outside CI |
-| `make gls-top` | one short top-level case on a netlist in Icarus, checked against the model, outside CI |
+| `make gls-reset` | the synthesized netlist started from X in Icarus, every cell written as one assignment of its Liberty function, checking that every control output is known after reset, outside CI |
+| `make gls-top` | one short top-level case on the synthesized netlist in Verilator, each netlist flattened by Yosys onto the Liberty functions and built into its own library, checked against the model, outside CI |
 
 The tools are Verilator 5.052 with `z3` for `randomize()`, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, `eqy`, the OpenROAD flow
@@ -125,8 +125,8 @@ does not fit a simulation run.
 | Coverage | lines 1,001 of 1,104 (90.67%), branches 1,336 of 1,352 (98.82%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 80 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 26 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived, m11 survived; m25 was run before its row followed its moved line and is not counted | every row killed or proved, at most two waived (**miss**) | `make mutants` |
-| Reset from X, gate level | passes, 425 checks: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known in every one of 400 cycles after reset and 18 APB reads known and at their reset values, on the unit netlists of `cuwb_fe`, `cuwb_sfd`, `cuwb_sts_feed` and `cuwb_csr` of the previous revision with the other units' outputs held at zero, not on the whole block | every control output known after reset | `make gls-reset GLS_UNITS=1` |
-| One top-level case on a netlist | not run, see the known issues | passes | `make gls-top` |
+| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the netlists of all eight units (1,086,894 cells) wired by the RTL top level, not on a whole-block netlist; compile 109 s at 6.1 GB, run 84 s | every control output known after reset | `make gls-reset GLS_UNITS=1` |
+| One top-level case on a netlist | passes, 1,046 of 1,046 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,816 cycles) on the same eight unit netlists (2,495,611 gates after flattening); run 367 s at 82 MB after about 17 min of flattening and 51 min of library builds (5.3 GB peak) | passes | `make gls-top GLS_UNITS=1` |
 | CI time | on 8 cores of a shared machine: lint and elab 40 s, test 938 s, coverage 291 s, formal 187 s, mutants 1,047 s, about 41 minutes in all; the coverage, formal and mutant steps were rerun by hand in the same clean clone after one case was added; on 2 cores lint and elab 36 s and test 2,183 s, the rest not finished when this revision landed | near 30 minutes on 8 cores, well inside 2 hours on 2 (**miss**) | `.ci/run` steps |
 
 Synthesis with the OpenROAD flow on ASAP7, each unit on its own at the
@@ -310,12 +310,14 @@ failing.
   and `cuwb_seg_comb` have no layout sizes. Laying out their submodules one
   by one (`cuwb_fe_nbi_det` synthesizes alone to 29,177 cells) has not been
   tried.
-- The reset check from X (`make gls-reset`) ran on the unit netlists of the
-  four units that drive the control outputs, with the other units' outputs
-  held at zero, because no whole-block netlist was available. `make gls-top`
-  has not run on any netlist. The whole block would need about 16 hours in
-  Icarus, from about 3 cycles per second on a 122,000-cell stand-in, and the
-  model has no reduced sizes to compare a reduced netlist with.
+- The gate-level targets ran on the eight unit netlists wired by the RTL top
+  level, not on a whole-block netlist, which would need about 13 GB to
+  verilate as one library. The netlists are those of the unit synthesis
+  runs, with `cuwb_acq` synthesized before its two ratio tests became one
+  submodule (checked bit-exact by the unit and top-level tests, not at gate
+  level). Only `los_l31_d4_seg1` with seed 1 has run at gate level, and one
+  planted fault (the input of one flop of the first-path power register
+  inverted) was not caught by it.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level
   testbenches test for X with a reduction XOR.
 - The interferer-detected cover point of `make coverage` is read from the
