@@ -125,7 +125,7 @@ does not fit a simulation run.
 | Coverage | lines 1,001 of 1,104 (90.67%), branches 1,336 of 1,352 (98.82%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 80 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 26 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived, m11 survived; m25 was run before its row followed its moved line and is not counted | every row killed or proved, at most two waived (**miss**) | `make mutants` |
-| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the netlists of all eight units (1,086,894 cells) wired by the RTL top level, not on a whole-block netlist; compile 109 s at 6.1 GB, run 84 s | every control output known after reset | `make gls-reset GLS_UNITS=1` |
+| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the netlists of all eight units (1,086,894 cells, `cuwb_acq` from before its ratio tests became one submodule) wired by the RTL top level, not on a whole-block netlist; compile 109 s at 6.1 GB, run 84 s | every control output known after reset | `make gls-reset GLS_UNITS=1` |
 | One top-level case on a netlist | passes, 1,046 of 1,046 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,816 cycles) on the same eight unit netlists (2,495,611 gates after flattening); run 367 s at 82 MB after about 17 min of flattening and 51 min of library builds (5.3 GB peak) | passes | `make gls-top GLS_UNITS=1` |
 | CI time | on 8 cores of a shared machine: lint and elab 40 s, test 938 s, coverage 291 s, formal 187 s, mutants 1,047 s, about 41 minutes in all; the coverage, formal and mutant steps were rerun by hand in the same clean clone after one case was added; on 2 cores lint and elab 36 s and test 2,183 s, the rest not finished when this revision landed | near 30 minutes on 8 cores, well inside 2 hours on 2 (**miss**) | `.ci/run` steps |
 
