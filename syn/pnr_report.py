@@ -21,7 +21,7 @@ def unit_row(work, unit):
         if not path.is_file():
             return fail(unit, f"missing {path.name}")
 
-    cells = re.findall(r"Number of cells:?\s+(\d+)|^\s*(\d+)\s+[\d.]+\s+cells$", stat.read_text(), re.M)
+    cells = re.findall(r"Number of cells:?\s+(\d+)|^\s*(\d+)\s+[\d.Ee+-]+\s+cells$", stat.read_text(), re.M)
     cells = [int(a or b) for a, b in cells]
     if not cells:
         return fail(unit, "no cell count in synth_stat.txt")

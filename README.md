@@ -81,7 +81,7 @@ from `make lint` to `make mutants` and prints the time of each step.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole block |
 | `make elab` | Yosys reads the block and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, directed and random top-level cases, register header check and the bit-exact CI subset of the accuracy runs |
+| `make test` | unit testbenches, directed and random top-level cases, register header check, five cases from random initial states (`make test-xinit`) and the bit-exact CI subset of the accuracy runs |
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests, and the test plan's cover points |
 | `make formal` | SymbiYosys proofs of polarity order, accumulator range and return to idle |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants.csv`, each against the one test its row names |
@@ -106,28 +106,29 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | 78 of 79 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
-| Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 427,017 checks, none failed | all pass | `make test-unit` |
+| Top-level cases | 84 of 85 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
+| Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
+| Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
 | Accuracy CI subset | every packet's outcome through the RTL bit-exact with the model on the same input | all match | `make accuracy-ci` |
 | First-path error, window edges | 0.009 ns with the path on tap 0, 0.042 ns on tap 255 (`los_l31_d4_win_first`, `los_l31_d4_win_last`) | 0.3 ns | `make test-top` |
 | Result latency | worst 830 cycles over the top-level cases (`los_l31_d4_ppm_m40_seg4_long`), 825 over the accuracy latency cases and 772 over 29 RTL packets at up to 40 ppm | 1,024 cycles | `make test-top`, `make accuracy ACC_KINDS=latency` |
 | Frequency result | `RES_FREQ` within 16 LSB of the channel's offset in every offset case that meets the preamble limit, every bin of a seven-bin sweep and a case half a bin from a bin centre | 16 LSB | `make test-top` |
-| Use case 1, ranging at 0 ppm | 1,563 of 1,638 within 0.3 ns (95.42%), model engine, a partial count of 2,000 taken when this revision landed, no verdict | 95% | `make accuracy ACC_ENGINE=model` |
+| Use case 1, ranging at 0 ppm | 1,907 of 2,000 within 0.3 ns (95.35%), model engine, full count (seeds 100,000 to 101,999); CIR bound worst 5.13 sigma over 1,957 packets | 95% | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 within 0.3 ns (89.27%), model engine, a partial count of 2,000 that was stopped; even with every remaining packet within 0.3 ns the figure would be at most 93.15%; 26 genuine packets raised `INCONSISTENT` | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` (**miss**) |
 | Use case 2, noise only | 1,000 of 1,000 report no first path (100.00%), model engine, 0 ppm | 99% | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | Use case 2, early energy | 1,000 of 1,000 raise the consistency flag (100.00%), none of them by `PRE_NONE` alone, model engine, 0 ppm | 99% | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
-| Use case 3, interferer 20 dB above the signal | 994 of 1,000 within 0.3 ns (99.40%) at 0 ppm on the previous revision, model engine, half the count; the run at up to 40 ppm on this revision was not finished | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw` |
-| Use case 3, 64-sample saturation bursts | 990 of 1,000 within 0.3 ns (99.00%) at 0 ppm on the previous revision, model engine, half the count; the run at up to 40 ppm on this revision was not finished | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=sat` |
-| Notch suppression | at least 48.3 dB in 95% of interferer packets (median 52.6 dB, the floor of the measurement), 0 ppm, previous revision | reported | `make accuracy ACC_KINDS=cw` |
+| Use case 3, interferer 20 dB above the signal | 971 of 1,010 within 0.3 ns (96.14%) at up to 40 ppm, model engine, seeds 500,000 to 501,009, a partial count of 2,000 stopped for time, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
+| Use case 3, 64-sample saturation bursts | 960 of 1,010 within 0.3 ns (95.05%) at up to 40 ppm, model engine, seeds 600,000 to 601,009, a partial count of 2,000 stopped for time, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
+| Notch suppression | at least 46.8 dB in 95% of 999 interferer packets (median 52.0 dB, within 6 dB of the floor of the measurement in 978), up to 40 ppm, model engine, same partial run | reported | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
 | CIR taps against floating point | worst 4.71 sigma, rms 1.000 sigma over 900 packets at up to 40 ppm (model engine), and 4.01 sigma over 19 RTL packets at up to 40 ppm; bound 6 sigma | bound of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
 | Noise estimate on white noise | mean 0.7275 m against the expected 0.7216 m ± 0.0117, KS 0.0251, model engine | KS under 0.0617 | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | RTL at offsets | 30 packets at up to 40 ppm through the RTL, equal to the model in every result register and CIR word; 16 of 20 ranging packets within 0.3 ns, 10 of 10 early-energy packets flagged, `RES_FREQ` within 16 LSB in 30 of 30 | bit-exact | `make accuracy ACC_PPM_MAX=40 ACC_KINDS=ranging,early ACC_COUNTS=ranging=20,early=10` |
-| Coverage | lines 1,001 of 1,104 (90.67%), branches 1,336 of 1,352 (98.82%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 80 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 990 of 1,091 (90.74%), branches 1,328 of 1,344 (98.81%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 85 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
-| Mutation check | 26 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived, m11 survived; m25 was run before its row followed its moved line and is not counted | every row killed or proved, at most two waived (**miss**) | `make mutants` |
+| Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the netlists of all eight units (1,086,894 cells, `cuwb_acq` from before its ratio tests became one submodule) wired by the RTL top level, not on a whole-block netlist; compile 109 s at 6.1 GB, run 84 s | every control output known after reset | `make gls-reset GLS_UNITS=1` |
 | One top-level case on a netlist | passes, 1,046 of 1,046 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,816 cycles) on the same eight unit netlists (2,495,611 gates after flattening); run 367 s at 82 MB after about 17 min of flattening and 51 min of library builds (5.3 GB peak) | passes | `make gls-top GLS_UNITS=1` |
-| CI time | on 8 cores of a shared machine: lint and elab 40 s, test 938 s, coverage 291 s, formal 187 s, mutants 1,047 s, about 41 minutes in all; the coverage, formal and mutant steps were rerun by hand in the same clean clone after one case was added; on 2 cores lint and elab 36 s and test 2,183 s, the rest not finished when this revision landed | near 30 minutes on 8 cores, well inside 2 hours on 2 (**miss**) | `.ci/run` steps |
+| CI time | on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, on a shared machine): lint and elab 31 s, test 1,764 s, coverage 341 s, formal 122 s, mutants 1,963 s, 4,222 s in all; the CI run of the previous submission printed coverage 116 s, formal 85 s and mutants 933 s within 1,694 s in all | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` steps |
 
 Synthesis with the OpenROAD flow on ASAP7, each unit on its own at the
 constraints of `syn/constraint.sdc` (`make synth SYN_DESIGN=cuwb_<unit>`).
@@ -170,10 +171,12 @@ the routed design with extracted parasitics.
 | Unit | Cells after synthesis | Area (um2) | Util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
 | cuwb_sts_feed | 5,602 | 829 | 0.44 | 180.1 | 14.3 | 506.8 | 13.1 | 0 | 0 |
+| cuwb_sts_corr at LANES 4 | 27,797 | 3,681 | 0.42 | 435.4 | 46.4 | 943.4 | 12.2 | 0 | 0 |
 
-`cuwb_sts_feed` was laid out whole (`make pnr PNR_UNITS=cuwb_sts_feed`) on
-the previous revision, whose RTL of that unit is unchanged, with every net
-routed, no router DRC violation and positive slack at both corners.
+`cuwb_sts_feed` was laid out whole (`make pnr PNR_UNITS=cuwb_sts_feed`) and
+`cuwb_sts_corr` at its layout size (`make pnr PNR_UNITS=cuwb_sts_corr`), both
+on RTL that this revision leaves unchanged, with every net routed, no router
+DRC violation and positive slack at both corners.
 `cuwb_csr` stopped in clock-tree synthesis in both attempts, and `cuwb_sfd`
 did not finish in two attempts (see the known issues).
 
@@ -181,20 +184,22 @@ Units past 40,000 cells are laid out at reduced sizes, which are parameters
 of each unit's top module set by `PNR_PARAMS_<unit>` in `syn/config.mk`.
 `make pnr` applies them, and `make synth SYN_DESIGN=<unit> SYN_REDUCED=1`
 synthesizes a unit at the same sizes. At the slow corner, before placement,
-on the previous revision with the size parameters:
+with the size parameters (`cuwb_sts_corr` and `cuwb_fp` on the previous
+revision, whose RTL of those units is unchanged):
 
 | Unit | Layout sizes (full size) | Cells | Area (um2) | Flops | Worst setup slack (ps) |
 |---|---|---|---|---|---|
-| cuwb_acq | LANES 4 (64), SYMBOL_MAX 64 (1,024) | 87,886 | 11,958 | 11,919 | -18.5 |
+| cuwb_acq | LANES 4 (64), SYMBOL_MAX 16 (1,024), STRONG 2 (8) | 65,784 | 8,880 | 7,890 | 63.4 |
 | cuwb_sts_corr | LANES 4 (32) | 27,797 | 3,548 | 3,993 | 857.8 |
 | cuwb_fp | SPAN 32 (256), BINS 16 (64) | 35,713 | 4,295 | 2,890 | 256.4 |
 
-The `cuwb_acq` figure predates the fix of its worst path (the NCO command
-increment, now precomputed), after which the reduced unit met setup with
-+102.6 ps. `cuwb_fe` and `cuwb_seg_comb` have no layout sizes, because their
-cells are fixed-width arithmetic that no size reduces, and `cuwb_acq` stays
-above 60,000 cells at any lane count, because its carrier loop keeps its full
-width. None of the reduced units has been laid out.
+`cuwb_acq` stays above the 60,000 cells that take 18 GB to route here,
+because the rest of it is fixed-width arithmetic that no size reaches (the
+alias products and angles, the two ratio tests, the qualification, the power
+and the inner product). `cuwb_fe` and `cuwb_seg_comb` have no layout sizes
+for the same reason.
+`cuwb_fp` at its layout sizes was in the second iteration of detailed
+routing (about 8,300 violations open) when this revision landed.
 
 ## Known issues
 
@@ -228,12 +233,13 @@ failing.
   match at all, which the carrier loop item below and the SFD matcher items
   explain. Only 30 offset packets
   have run through the RTL engine, all bit-exact with the model.
-- Use case 3 at up to 40 ppm was started on this revision but not finished,
-  so its figures are the 0 ppm samples of 1,000 packets of each kind on the
-  previous revision. A first slice at up to 40 ppm on the previous revision
-  (300 of each kind) gave 94.33% with the interferer and 95.33% with
-  saturation bursts, where most misses were false SFD matches inside the
-  preamble, the fault that the class test of the SFD matcher addresses.
+- Use case 3 at up to 40 ppm has a partial count of about half of 2,000
+  packets of each kind on this revision (96.14% with the interferer, 95.05%
+  with saturation bursts), with no verdict. Saturation sits on the target,
+  so the full count could fall on either side. The largest miss classes are
+  packets without a result (11 and 18) and `NO_FP` after an SFD match on a
+  wrong symbol (13 and 10). The notch figure is limited by the floor of the
+  measurement rather than by the notch.
 - Acquisition at 40 ppm and the lowest SNR of the requirements confirms
   within the 408-symbol preamble of the half-turn search in about 97.6% of
   packets (93.4% with the offset in the last bin), from a Monte Carlo of the
@@ -305,11 +311,11 @@ failing.
   flow allows, and the worst hold slack left is -11.7 ps. `cuwb_sfd` did not
   finish in two attempts. The second, on the previous revision, was stopped
   in detailed routing at 40% of its first iteration after 55 minutes (1,277
-  violations open, 9.7 GB) to free the machine. No reduced unit has been laid
-  out, `cuwb_acq` stays near 88,000 cells at its layout sizes, and `cuwb_fe`
-  and `cuwb_seg_comb` have no layout sizes. Laying out their submodules one
-  by one (`cuwb_fe_nbi_det` synthesizes alone to 29,177 cells) has not been
-  tried.
+  violations open, 9.7 GB) to free the machine. `cuwb_fp` at its layout
+  sizes has not finished its first attempt, `cuwb_acq` stays at 65,784 cells
+  at its layout sizes, and `cuwb_fe` and `cuwb_seg_comb` have no layout sizes.
+  Laying out their submodules one by one (`cuwb_fe_nbi_det` synthesizes alone
+  to 29,177 cells) has not been tried.
 - The gate-level targets ran on the eight unit netlists wired by the RTL top
   level, not on a whole-block netlist, which would need about 13 GB to
   verilate as one library. The netlists are those of the unit synthesis
@@ -332,15 +338,14 @@ failing.
   the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
   reproduce those rows. Later draws only add rows.
 - Mutation row m11 (the flush reset of the imaginary low total of the SFD
-  reference) survives its test `los_l31_d4_seg1` since the class test of the
-  SFD matcher, so `make mutants` fails until the row names a test that kills
-  it. Row m25 was moved to its new line after the run above.
-- `.ci/run` took about 41 minutes on 8 cores of a machine shared with the
-  accuracy runs, against the 30-minute aim, and its 2-core run did not finish
-  before this revision landed. The test step alone took 938 s on 8 cores
-  and 2,183 s on 2 cores. `make test` now builds its testbenches with
-  coverage and `make coverage` reuses that data, and mutant builds go
-  through `ccache`.
+  reference) needs two SFD searches and a weak reference, so its case
+  `los_l31_d4_sfd_timeout_weak_ref` runs at an ADC level of 2 LSB. The kill
+  also rests on the random start value of that flop, which the case seed
+  draws: in a replay on the model, 1,023 of 1,024 start values change the
+  result.
+- `.ci/run` has not been timed on 8 cores of an idle machine. On 2 cores it
+  took 4,222 s, inside the two-hour limit, with the test step (1,764 s) and
+  the mutants (1,963 s) taking most of it.
 - The acquisition unit testbench does not catch mutant m08 (the snapshot of
   the qualification sum taken in every cycle but the pass start), so its row
   runs the top-level case `los_l31_d4_seg1`, which does.
