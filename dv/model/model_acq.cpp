@@ -320,14 +320,7 @@ BlockResult Acq::correlate(int64_t block) {
   result.det_shift = shift;
   result.det_off = s1;
 
-  // strongest lags, power high to low then lag low to high
-  std::vector<int> order(n_);
-  for (int lag = 0; lag < n_; ++lag) order[lag] = lag;
-  std::stable_sort(order.begin(), order.end(), [&](int a, int b) { return power[a] > power[b]; });
-  order.resize(ACQ_STRONG);
-  result.strong_lag = order;
-
-  // list of the estimate and the loop, on 24-bit keys
+  // strongest lags on 24-bit keys, key high to low then lag low to high
   std::vector<int> keyed(n_);
   for (int lag = 0; lag < n_; ++lag) keyed[lag] = lag;
   std::stable_sort(keyed.begin(), keyed.end(), [&](int a, int b) { return (power[a] >> 15) > (power[b] >> 15); });

@@ -76,12 +76,12 @@ void print_trace(const Model& m, bool full) {
 
   std::printf(
       "\n# blocks: block pass_start peak_lag peak_pow sum_off det evaluated outcome symbols qualified metric cand_lag "
-      "cand_pass strongest\n");
+      "cand_pass keyed\n");
   for (const BlockResult& b : m.acq.blocks) {
     std::printf("block %lld %lld %d %llu %llu %d %d %d %d %d %lld %d %d", (long long)b.block, (long long)b.pass_start,
                 b.peak_lag, (unsigned long long)b.peak_pow, (unsigned long long)b.sum_off, b.det, b.evaluated,
                 b.outcome, b.sym_count, b.qualified, (long long)b.qual_metric, b.cand_lag, b.cand_pass);
-    for (int lag : b.strong_lag) std::printf(" %d", lag);
+    for (int lag : b.key_lag) std::printf(" %d", lag);
     std::printf("\n");
   }
 

@@ -187,7 +187,6 @@ struct BlockResult {
   bool qualified = false;
   int64_t qual_metric = 0;
   std::vector<Cplx> cir;
-  std::vector<int> strong_lag;
   std::vector<int> key_lag;
   bool closed = false;
 };

@@ -331,9 +331,6 @@ failing.
 - `cuwb_acq_vangle` repeats the sequential angle CORDIC of
   `cuwb_fe_nbi_cordic` behind its own input scaling. One module should serve
   both.
-- The model still forms the power-ordered strongest-lag list of the peak
-  drain, which the RTL no longer has, and prints it in its trace. No check
-  reads it.
 - `scripts/mutants.py` now draws with simpler rules than the ones that drew
   the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
   reproduce those rows. Later draws only add rows.
