@@ -78,6 +78,10 @@ DEFAULTS = {
     "adc_rms": 24.0,
     "adc_peak": 96.0,
     "gain_code": 32,
+    "gain_steps": "",
+    "dc_i": 0.0,
+    "dc_q": 0.0,
+    "early_db": 3.0,
     "rx_margin_chips": 8192,
     "sfd_thr": 0x80,
     "sfd_timeout": 256,
@@ -136,8 +140,8 @@ def freq_increment(ppm):
 
 
 def streams(seed):
-    children = np.random.SeedSequence(seed).spawn(8)
-    names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer", "burst"]
+    children = np.random.SeedSequence(seed).spawn(9)
+    names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer", "burst", "early"]
     return {name: np.random.default_rng(child) for name, child in zip(names, children)}
 
 
@@ -492,6 +496,19 @@ def generate(case, seed=None):
     total_chips = last_chip + 1 + case["tail_chips"]
     clean = receive(case, chips, amps, delays, gains, total_chips)
 
+    # Energy ahead of the first path that repeats the preamble and SFD but not
+    # the STS. It is computed 64 samples late and moved back, because the
+    # channel kernel spans non-negative delays only.
+    if "early_ns" in case:
+        pulses = sts_pulse_count(case)
+        fake = amps.copy()
+        fake[-pulses:] = rng["early"].choice([-1.0, 1.0], size=pulses)
+        gain = np.max(np.abs(gains)) * 10 ** (-case["early_db"] / 20) * np.exp(2j * np.pi * rng["early"].uniform())
+        lead = 64
+        delay = delays[0] - case["early_ns"] / SAMPLE_NS + lead
+        early = receive(case, chips, fake, np.array([delay]), np.array([gain]), total_chips)
+        clean[:-lead] += early[lead:]
+
     # noise from the preamble power
     symbol = case["code_len"] * case["spread"]
     pre_lo = 2 * start_chip
@@ -549,7 +566,8 @@ def generate(case, seed=None):
     level = ADC_MAX * 10 ** (case["sat_db"] / 20) / scale
     for start in burst_starts:
         burst[start:start + case["sat_len"]] = level * np.exp(2j * np.pi * rng["burst"].uniform())
-    re, im, clipped = quantise(clean + noise + burst, scale)
+    offset = (case["dc_i"] + 1j * case["dc_q"]) / scale
+    re, im, clipped = quantise(clean + noise + burst + offset, scale)
 
     # truth at the rmarker, in samples from sample 0
     strongest = int(np.argmax(np.abs(gains)))
@@ -630,8 +648,11 @@ def write_stimulus(result, folder):
     re = result["re"]
     im = result["im"]
     sat = result["sat"].astype(int)
-    gain = case["gain_code"]
-    lines = [f"{re[c, 0]} {im[c, 0]} {re[c, 1]} {im[c, 1]} {sat[c]} {gain}\n" for c in range(len(sat))]
+    gain = np.full(len(sat), case["gain_code"], dtype=np.int64)
+    for step in filter(None, case["gain_steps"].split(",")):
+        chip, code = (int(value) for value in step.split(":"))
+        gain[max(0, result["truth"]["rmarker_chip"] + chip):] = code
+    lines = [f"{re[c, 0]} {im[c, 0]} {re[c, 1]} {im[c, 1]} {sat[c]} {gain[c]}\n" for c in range(len(sat))]
     with open(os.path.join(folder, "adc.txt"), "w") as handle:
         handle.writelines(lines)
 
