@@ -56,9 +56,9 @@ Top-level cases
    * - Group
      - Cases
    * - Clean channels
-     - line of sight and multipath, one to four segments with gaps up to the largest ``STS_GAP`` (1,048,568 chips), L and D of 31/4, 31/16, 63/2, 63/8, 127/1, 127/2 and 127/4, SFD lengths 4 to 64, polarity stream stalled up to 80% of cycles
+     - line of sight and multipath, one to four segments with gaps up to the largest ``STS_GAP`` (1,048,568 chips), L and D of 31/4, 31/16, 32/2, 63/2, 63/8, 64/8, 127/1, 127/2 and 127/4 (symbols of 64 to 512 chips), SFD lengths 4 to 64, polarity stream stalled up to 80% of cycles
    * - Peak position
-     - confirmed peak lag near 0 and near N - 1 with the first path 20 to 30 ns ahead
+     - confirmed peak lag near 0 and near N - 1 with the first path 20 to 30 ns ahead, an STS window that starts 440 samples ahead of the STS offset
    * - Resets
      - reset in acquisition, SFD search, each segment and the result, with an APB access and a beat offered in the first cycle after reset, FLUSH required before START while the key unit still offers old words
    * - Aborts
@@ -66,11 +66,11 @@ Top-level cases
    * - Stream errors
      - underrun in mid-segment, early and late TLAST, stale beats after a timeout and an abort, extra beats after the last needed word, ADC gap, each followed by a packet whose polarities must match exactly
    * - Acquisition errors
-     - SFD timeout after a false preamble detection followed by a good packet in the same receive window, receive timeout
+     - SFD timeout after a false preamble detection followed by a good packet in the same receive window, receive timeout in the acquisition and in the SFD search
    * - Hostile input
-     - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet
+     - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet, a DC offset at the ADC, energy 20 ns ahead of the first path that repeats the preamble and SFD but not the STS
    * - Registers
-     - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, configuration written during a packet, CIR window while busy
+     - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, configuration written during a packet, CIR window while busy, an AGC gain code that changes before and after confirmation
 
 The offset cases (``*_ppm_*``) give the channel a common carrier and
 sample-clock offset and run the frequency sweep, the estimate, the alias
@@ -199,6 +199,180 @@ result.
 outside CI, for example ``make test-top TB_RAND_COUNT=500 TB_RAND_FIRST=1000``.
 The draw depends on the solver, so a failing seed is kept as a directed case
 file (``dv/tests/cases/rnd_<seed>.txt``) rather than by its number.
+
+Features at the top level
+-------------------------
+
+The table gives, for each feature of the block, the top-level tests that
+exercise it and what they are checked against.
+"Every case" means every directed case and random packet of
+``make test-top``, each of which compares the events, the result registers,
+both counters and, after DONE, every CIR word with the model. The packets of
+``make accuracy-ci`` run through the same testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Feature
+     - Top-level tests
+     - Checked against
+   * - Saturation blanking, ``BLANK_HOLD``, blanked samples per segment
+     - ``mp_l127_d1_sat_seg4`` (one burst in each of four segments), random packets (``BLANK_HOLD`` drawn)
+     - model (``RES_BLANK0`` to 3), truth
+   * - DC removal, ``DC_SHIFT``
+     - ``los_l31_d4_dc_offset`` (20 and -14 LSB on I and Q), random packets (``DC_SHIFT`` drawn)
+     - model, truth
+   * - NCO derotation, ``NCO_START``
+     - offset cases, ``los_l31_d4_ppm_p20_ts_frac`` and ``los_l31_d4_ppm_m20_ts_frac`` (``NCO_START`` set)
+     - model, ``RES_FREQ`` against the channel
+   * - Interferer detection and notch, ``NBI_EN``, ``NBI_THR``, ``NBI_MU``
+     - ``los_l31_d4_cw``, ``mp_l127_d4_cw20``, ``mp_l127_d4_cw20_nbi_off``, ``mp_l127_d4_cw20_nbi_slow``, ``mp_l127_d4_cw_mid``
+     - model (``RES_NBI``), truth
+   * - Drift aligner, net slip
+     - ``los_l31_d4_ppm_p40_seg4_long``, ``los_l31_d4_ppm_m40_seg4_long``, both ``ts_frac`` cases
+     - model (``RES_GAIN``), truth
+   * - AGC hold
+     - every directed case with a result, the abort steps
+     - ``o_agc_hold`` low before START, high during the packet, low after DONE and after ABORT
+   * - Gain code at confirmation, ``GAIN_CHANGED``
+     - ``los_l31_d4_gain_steps`` (code 20, then 26 before confirmation and 27 in the STS)
+     - model (``RES_GAIN``, ``RES_FLAGS``)
+   * - ADC gap
+     - ``los_l31_d4_stream_errors`` (``adcgap:seg0``)
+     - ADC_GAP and ABORTED, the next packet exact
+   * - Block correlation and detection, ``DET_FACTOR``
+     - every case, random packets (``DET_FACTOR`` drawn)
+     - model
+   * - Confirmation, ``CONF_FACTOR``, ``LAG_TOL``, peak lag at the ends of the symbol
+     - ``*_lag*`` cases, sweep cases with ``CONF_FACTOR`` 0x70 and ``LAG_TOL`` 0
+     - model, truth
+   * - False detections, ``CNT_FALSE_DET``
+     - ``los_l127_d4_noise_sweep`` (5 in the model), sweep cases
+     - model
+   * - Frequency sweep, estimate, alias check and carrier loop
+     - offset cases in each bin of a seven-bin sweep, ``los_l127_d4_ppm_p28_two_turns``, ``mp_l127_d4_ppm_m40_psr384``
+     - model, ``RES_FREQ`` within 16 LSB of the channel
+   * - Code length 31 to 127, symbol of 64 to 512 chips, ternary codes
+     - L and D of the clean channels, ``mp_l32_d2_symbol64``, ``los_l64_d8_symbol512`` (all 1,024 taps of the preamble CIR), ``mp_l31_d4_tern_i3``, the ``tern_i9`` cases, random packets (ternary lengths 52, 91 and 124)
+     - model, truth
+   * - SFD match, ``SFD_LEN`` 4 to 64, ``SFD_THR``
+     - ``sfd4`` and ``sfd64`` cases, random packets (``SFD_THR`` drawn)
+     - model, truth
+   * - SFD timeout after a false detection, ``CNT_SFD_TO``
+     - ``los_l31_d4_sfd_timeout``, ``los_l31_d4_ppm_p3_sfd_timeout`` (both with a counter write in the timeout cycle), ``los_l31_d4_sfd_timeout_weak_ref``
+     - model, SFD_TIMEOUT event
+   * - Preamble CIR of 1,024 taps, CIR readout window
+     - every case (four pages, both fields)
+     - model, word by word
+   * - Preamble first path, pass rule, ``PRE_NONE``
+     - ``mp_l31_d4_psr128_sfd4_pass_before_match``, ``mp_l31_d4_sfd4_match_in_pass``, the three short-SFD cases
+     - model, ``expect_pre_none``
+   * - Polarity feed, backpressure, stalls
+     - every case (30% of beats held back), ``los_l31_d4_seg1_stall`` (80%)
+     - every accepted beat against the source, beat count, polarity-order assertion
+   * - Underrun in mid-segment, early and late TLAST, drain, FLUSH
+     - ``los_l31_d4_stream_errors``, ``los_l127_d1_underrun``, ``los_l31_d4_abort_phases``
+     - events, ``STATUS.DRAIN``, START_ERR while draining, the next packet exact
+   * - STS correlator, 24-bit accumulators
+     - every case, ``los_l31_d4_seg256_full`` (four segments of 131,072 chips near full scale)
+     - model (STS CIR), accumulator-range assertion
+   * - Segment count, length and gap, ``STS_OFFSET``
+     - one to four segments, ``STS_GAP`` up to 1,048,568 (``los_l31_d4_gap_max``), ``STS_OFFSET`` 0 to 512
+     - model, truth
+   * - STS window, ``WIN_PRE``
+     - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``, ``mp_l127_d1_win_first``, ``los_l127_d1_win_last``, ``mp_l127_d4_win_first_late_peak``, ``mp_l127_d4_sts_window_early`` (window 440 samples ahead of the STS offset)
+     - model, first path on tap 0 and tap 255 against the truth
+   * - Segment phase, reliability, coherent and non-coherent combining
+     - cases with two to four segments, ``mp_l31_d4_seg4_noncoherent`` (``REL_FRAC`` 255)
+     - model (``RES_PHASE0`` to 3, ``RELIABLE``, ``NONCOH``, CIR fields 0 to 3)
+   * - Noise histogram, threshold, search back, ``QUANTILE``, ``NOISE_FACTOR``, ``PEAK_FRAC``, ``RUN_LEN``
+     - every case, random packets (all four drawn), ``los_l64_d8_symbol512`` (``PEAK_FRAC`` 0x10)
+     - model (``RES_FP``, ``RES_POW``, ``RES_NOISE``)
+   * - Weak first path 30 ns ahead of the peak
+     - ``mp_l31_d4_weak_fp30``, ``mp_l127_d1_weak_fp30``
+     - model, truth
+   * - Sub-tap interpolation, edge-tap rule
+     - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``
+     - model, truth
+   * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``
+     - ``mp_l31_d4_early_energy``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases
+     - model, ``expect_inconsistent``
+   * - Timestamp with the aligner fraction, quality figure
+     - every case, both ``ts_frac`` cases
+     - model, truth within 0.3 ns
+   * - Configuration checks at START
+     - ``los_l31_d4_requests`` (``cfgerr``)
+     - CFG_ERR for each check, elements past the lengths ignored
+   * - START while busy, while draining and with ``FLUSH_REQ`` set
+     - ``los_l31_d4_requests``, ``los_l31_d4_stream_errors``, ``los_l31_d4_reset_phases``
+     - START_ERR, the running packet unchanged
+   * - ABORT in every phase, START with ABORT, ABORT at the result
+     - ``los_l31_d4_abort_phases``, ``mp_l31_d4_abort_done``, ``los_l31_d4_abort``
+     - model run with the same ABORT cycle, BUSY clear within 18 cycles of the request
+   * - Receive timeout
+     - ``los_l31_d4_stream_errors`` (acquisition), ``mp_l31_d4_rx_timeout``, ``mp_l127_d4_ppm_m40_psr64_rx_timeout``, ``los_l31_d4_rx_timeout_sfd`` (SFD search)
+     - RX_TIMEOUT and ABORTED, the next packet exact, ``o_irq`` in cycle A + 3 + 256 x ``RX_TIMEOUT`` for the ``rxtimeout`` steps
+   * - START accepted, results cleared, CIR window refused while busy
+     - every START of every case
+     - BUSY and PHASE, ``RES_FLAGS`` zero, PSLVERR with zero data and no wait state
+   * - Configuration shadowed at START
+     - ``mp_l31_d4_seg1`` (writes during the packet), ``los_l31_d4_requests`` (``cfgnext``)
+     - model, CFG_ERR at the next START
+   * - Reset in every phase, access in the first cycle after reset, FLUSH_REQ
+     - ``los_l31_d4_reset_phases``, ``los_l31_d4_seg2_reset``, the start of every case
+     - reset values, START refused until FLUSH, the next packet exact, port assertions in reset
+   * - Register map, write masks, byte strobes, PSLVERR, wait states, ``i_pprot`` ignored
+     - ``los_l31_d4_registers``, ``regs_check``
+     - interface register map, ``sw/cuwb_regs.h``
+   * - EVENTS, IRQ_EN, ``o_irq``, EVENTS write meeting an event
+     - ``los_l31_d4_registers`` (``events`` step), every step that ends in DONE
+     - ``o_irq`` against the DONE cycle of the model
+   * - Counters cleared by any write, system time after reset
+     - every directed case with a result, the start of every case
+     - zero after a write without strobes, ``SYSTIME_LO`` against the cycle count
+   * - Use case 1, ranging in multipath
+     - every multipath case, eight ranging packets of ``make accuracy-ci``
+     - truth within 0.3 ns per packet
+   * - Use case 2, noise only
+     - ``los_l127_d4_noise_sweep``, 24 noise packets of ``make accuracy-ci``
+     - model
+   * - Use case 2, early energy
+     - ``mp_l31_d4_early_energy``, four early packets of ``make accuracy-ci``
+     - INCONSISTENT expected, model
+   * - Use case 3, interferer and saturation bursts
+     - ``mp_l127_d4_cw20``, ``mp_l127_d1_sat_seg4``
+     - model, truth
+   * - Use case 4, result latency
+     - every directed case with a result, the latency packet of ``make accuracy-ci``
+     - at most 1,024 cycles from the last STS chip to DONE
+   * - CIR taps against floating point
+     - ``make accuracy-ci``
+     - bound of the accuracy chapter per packet
+   * - Every polarity used once
+     - every case
+     - polarity-order assertion bound into ``cuwb_sts_feed``
+
+The features below have no top-level check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - Reason
+   * - ``SYSTIME_HI`` latched by a read of ``SYSTIME_LO``, wrap of the system time
+     - bits 39:32 first change after 2^25 cycles (33.6 million), far beyond a simulation run
+   * - saturation of ``CNT_FALSE_DET`` and ``CNT_SFD_TO``
+     - needs 65,535 events
+   * - saturation of the net slip at ±127 samples
+     - needs about 3,000 symbols after confirmation at 40 ppm, about 1.5 million cycles
+   * - wrap of the chip index at 2^24
+     - the receive window must end before it
+   * - ``i_paddr`` bits 1:0 ignored
+     - the APB agent drives word addresses only
+   * - noise estimate against the chi-square expectation
+     - a statistical property, measured by ``make accuracy`` on the model, which is bit-exact with the RTL on the noise packets of ``make accuracy-ci``
 
 Initial values
 --------------
@@ -708,7 +882,9 @@ testbench tests for X with a reduction XOR instead.
 Not yet run
 -----------
 
-Spoofed packets are run only by ``make accuracy``.
+At the top level, early energy runs in ``mp_l31_d4_early_energy`` and the
+four early packets of ``make accuracy-ci``. Its detection rate is measured
+only by ``make accuracy``.
 
 The gate-level targets have run only on the unit netlists (``GLS_UNITS=1``),
 and ``los_l31_d4_seg1`` is the only case run at gate level. A whole-block
