@@ -70,7 +70,7 @@ Top-level cases
    * - Hostile input
      - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet, a DC offset at the ADC, energy 20 ns ahead of the first path that repeats the preamble and SFD but not the STS
    * - Registers
-     - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, configuration written during a packet, CIR window while busy, an AGC gain code that changes before and after confirmation
+     - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, address bits 1:0 ignored, configuration written during a packet, CIR window while busy, an AGC gain code that changes before and after confirmation
 
 The offset cases (``*_ppm_*``) give the channel a common carrier and
 sample-clock offset and run the frequency sweep, the estimate, the alias
@@ -322,7 +322,7 @@ both counters and, after DONE, every CIR word with the model. The packets of
    * - Reset in every phase, access in the first cycle after reset, FLUSH_REQ
      - ``los_l31_d4_reset_phases``, ``los_l31_d4_seg2_reset``, the start of every case
      - reset values, START refused until FLUSH, the next packet exact, port assertions in reset
-   * - Register map, write masks, byte strobes, PSLVERR, wait states, ``i_pprot`` ignored
+   * - Register map, write masks, byte strobes, PSLVERR, wait states, ``i_pprot`` and ``i_paddr`` bits 1:0 ignored
      - ``los_l31_d4_registers``, ``regs_check``
      - interface register map, ``sw/cuwb_regs.h``
    * - EVENTS, IRQ_EN, ``o_irq``, EVENTS write meeting an event
@@ -369,8 +369,6 @@ The features below have no top-level check.
      - needs about 3,000 symbols after confirmation at 40 ppm, about 1.5 million cycles
    * - wrap of the chip index at 2^24
      - the receive window must end before it
-   * - ``i_paddr`` bits 1:0 ignored
-     - the APB agent drives word addresses only
    * - noise estimate against the chi-square expectation
      - a statistical property, measured by ``make accuracy`` on the model, which is bit-exact with the RTL on the noise packets of ``make accuracy-ci``
 

@@ -1762,6 +1762,18 @@ package cuwb_tb_pkg;
       sb.check("CIR window wait states", 3, apb.last_waited);
       apb.write(REG_CIR_SEL, 32'h0);
 
+      // address bits 1:0 are ignored
+      for (int low = 1; low < 4; low++) begin
+        apb.read(12'(REG_ID + low), data);
+        sb.check($sformatf("ID read at byte %0d", low), ID_VALUE, data);
+      end
+      apb.write(12'(REG_IRQ_EN + 3), 32'h0000_0155);
+      apb.read(REG_IRQ_EN, data);
+      sb.check("IRQ_EN written at byte 3", 32'h0000_0155, data);
+      apb.read(12'(REG_IRQ_EN + 2), data);
+      sb.check("IRQ_EN read at byte 2", 32'h0000_0155, data);
+      apb.write(12'(REG_IRQ_EN + 1), reset_value[REG_IRQ_EN]);
+
       // unmapped words, read and written
       for (int addr = 0; addr < 4096; addr += 4) begin
         if (mapped(12'(addr))) continue;

@@ -106,7 +106,7 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | 84 of 85 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
+| Top-level cases | 91 of 92 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
 | Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
 | Accuracy CI subset | every packet's outcome through the RTL bit-exact with the model on the same input | all match | `make accuracy-ci` |
@@ -346,3 +346,10 @@ failing.
 - The acquisition unit testbench does not catch mutant m08 (the snapshot of
   the qualification sum taken in every cycle but the pass start), so its row
   runs the top-level case `los_l31_d4_seg1`, which does.
+- These features have no top-level test: the latch of `SYSTIME_HI` and the
+  wrap of the system time (2^25 cycles before bits 39:32 change), the
+  saturation of `CNT_FALSE_DET` and `CNT_SFD_TO` (65,535 events), the
+  saturation of the net slip (about 1.5 million cycles at 40 ppm) and the
+  wrap of the chip index at 2^24. The noise estimate on white noise is
+  measured on the model only. The verification chapter (Features at the top
+  level) maps every other feature to its cases.
