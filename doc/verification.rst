@@ -204,11 +204,11 @@ Features at the top level
 -------------------------
 
 The table gives, for each feature of the block, the top-level tests that
-exercise it and what they are checked against.
-"Every case" means every directed case and random packet of
-``make test-top``, each of which compares the events, the result registers,
-both counters and, after DONE, every CIR word with the model. The packets of
-``make accuracy-ci`` run through the same testbench.
+exercise it and what they are checked against. "Every case" means every
+directed case and random packet of ``make test-top``. Each compares the
+events, the result registers and both counters of its checked packet with
+the model, and every CIR word after DONE. The packets of ``make accuracy-ci``
+run through the same testbench.
 
 .. list-table::
    :header-rows: 1
