@@ -307,7 +307,7 @@ run through the same testbench.
    * - START while busy, while draining and with ``FLUSH_REQ`` set
      - ``los_l31_d4_requests``, ``los_l31_d4_stream_errors``, ``los_l31_d4_reset_phases``
      - START_ERR, the running packet unchanged
-   * - ABORT in every phase, START with ABORT, ABORT at the result
+   * - ABORT in every phase, START with ABORT, ABORT around the result and after DONE
      - ``los_l31_d4_abort_phases``, ``mp_l31_d4_abort_done``, ``los_l31_d4_abort``
      - model run with the same ABORT cycle, BUSY clear within 18 cycles of the request
    * - Receive timeout
@@ -319,7 +319,7 @@ run through the same testbench.
    * - Configuration shadowed at START
      - ``mp_l31_d4_seg1`` (writes during the packet), ``los_l31_d4_requests`` (``cfgnext``)
      - model, CFG_ERR at the next START
-   * - Reset in every phase, access in the first cycle after reset, FLUSH_REQ
+   * - Reset in every phase, access in the first cycle after reset, FLUSH_REQ, FLUSH with START in one write
      - ``los_l31_d4_reset_phases``, ``los_l31_d4_seg2_reset``, the start of every case
      - reset values, START refused until FLUSH, the next packet exact, port assertions in reset
    * - Register map, write masks, byte strobes, PSLVERR, wait states, ``i_pprot`` and ``i_paddr`` bits 1:0 ignored
