@@ -353,6 +353,13 @@ run through the same testbench.
      - every case
      - polarity-order assertion bound into ``cuwb_sts_feed``
 
+A symbol of 512 chips needs a code of 32 or 64 elements, and neither length
+has a code with ideal periodic autocorrelation. The random ±1 code of
+``los_l64_d8_symbol512`` has periodic sidelobes about 15 dB below its peak,
+above the floor of the reset ``PEAK_FRAC`` (18 dB below the peak), where the
+preamble search would take a sidelobe as the first path and raise
+INCONSISTENT. The case therefore sets ``PEAK_FRAC`` to 0x10 (12 dB).
+
 The features below have no top-level check.
 
 .. list-table::
