@@ -354,11 +354,12 @@ run through the same testbench.
      - polarity-order assertion bound into ``cuwb_sts_feed``
 
 A symbol of 512 chips needs a code of 32 or 64 elements, and neither length
-has a code with ideal periodic autocorrelation. The random ±1 code of
-``los_l64_d8_symbol512`` has periodic sidelobes about 15 dB below its peak,
-above the floor of the reset ``PEAK_FRAC`` (18 dB below the peak), where the
-preamble search would take a sidelobe as the first path and raise
-INCONSISTENT. The case therefore sets ``PEAK_FRAC`` to 0x10 (12 dB).
+has a code with ideal periodic autocorrelation. Random ±1 codes of these
+lengths have periodic sidelobes 15 to 18 dB below the peak, which reach the
+floor of the reset ``PEAK_FRAC`` (4/256 of the peak) in the tap-pair powers
+of the search. The preamble search then takes a sidelobe as the first path
+and the packet raises INCONSISTENT, so ``los_l64_d8_symbol512`` sets
+``PEAK_FRAC`` to 0x10.
 
 The features below have no top-level check.
 
