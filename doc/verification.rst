@@ -474,13 +474,13 @@ cover point is unhit and not listed below. Test failures are reported by
      - Result
      - Target
    * - Lines in ``rtl/``
-     - 835 of 916 points (91.16%)
+     - 990 of 1,091 points (90.74%)
      - 90%
    * - Branches in ``rtl/``
-     - 1,012 of 1,034 points (97.87%)
+     - 1,329 of 1,344 points (98.88%)
      - 90%
    * - Cover points
-     - 38 of 40 hit, the two aligner bins listed below
+     - 40 of 40 hit
      - all hit or listed
 
 Cover points
