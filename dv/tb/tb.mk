@@ -64,7 +64,7 @@ TB_FLAGS := $(TB_BUILD)/vflags
 # the draw budget, so that make coverage can tell whose data it finds.
 TB_STAMP = { cat $(TB_BUILD)/build-id; cat $(1) $(TB_CHAN_SRC) | md5sum; echo "budget $(TB_RAND_BUDGET)"; }
 
-.PHONY: tb-build test-top test-xinit tb-force
+.PHONY: tb-build test-top test-rand test-xinit tb-force
 
 tb-build: $(TB_BIN)
 
@@ -158,6 +158,26 @@ test-top:
 	  else failed=$$((failed + 1)); fi; \
 	done; \
 	[ $$known -eq 0 ] || echo "$$known listed in the known issues"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# random packets alone, outside CI
+# (make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376)
+TB_SOAK := $(TB_BUILD)/soak
+
+test-rand:
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk tb-build || true
+	@rm -rf $(TB_SOAK)
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) TB_RUN=$(TB_SOAK) \
+	  $(addprefix $(TB_SOAK)/,$(addsuffix /result,$(TB_RAND_NAMES))) || true
+	@passed=0; failed=0; offset=0; \
+	for name in $(TB_RAND_NAMES); do \
+	  if grep -q '^PASS' $(TB_SOAK)/$$name/result 2>/dev/null; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "failed: $$name"; fi; \
+	  awk '$$1 == "ppm" && $$2 != 0 { found = 1 } END { exit !found }' $(TB_SOAK)/$$name/case.txt 2>/dev/null \
+	    && offset=$$((offset + 1)); \
+	done; \
+	echo "seeds $(TB_RAND_FIRST) to $(lastword $(TB_RAND_SEEDS)), $$offset with an offset"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
