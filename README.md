@@ -108,6 +108,7 @@ does not fit a simulation run.
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | Top-level cases | 84 of 85 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
 | Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
+| Random soak | 376 of 376 random packets pass (seeds 25 to 400), 118 of them with offsets up to 39.5 ppm and 141 with an action ahead of the checked packet, of which 11 were left out because the model found no result. Every result register and CIR word is bit-exact against the model, with no assertion failure and no watchdog time-out. With five more initial states (7201 to 7205), 25 of 25 initial-value runs pass | all pass | `make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376`, `make test-xinit TB_XINIT_SEEDS="7201 7202 7203 7204 7205"` |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
 | Accuracy CI subset | every packet's outcome through the RTL bit-exact with the model on the same input | all match | `make accuracy-ci` |
 | First-path error, window edges | 0.009 ns with the path on tap 0, 0.042 ns on tap 255 (`los_l31_d4_win_first`, `los_l31_d4_win_last`) | 0.3 ns | `make test-top` |
@@ -213,6 +214,25 @@ failing.
   on the noise about 87 symbols after the decoy, so the packet that follows
   is lost and the result has no first path. The RTL and the model agree, and
   the class test of the SFD matcher does not prevent it.
+- Test case `los_l31_d4_sfd_timeout_seed31007`: `los_l31_d4_sfd_timeout`
+  with case seed 31007. The SFD matches on the noise after the 32-symbol
+  decoy before `SFD_TIMEOUT` (32) runs out, so no timeout is counted and the
+  packet that follows reports `INCONSISTENT` with a first path about 13 µs
+  early. The RTL and the model agree. Copies of the case with only the seed
+  changed fail this way with 4 of the case seeds 31001 to 31025.
+- Test case `los_l31_d4_ppm_p3_sfd_timeout_seed31005`:
+  `los_l31_d4_ppm_p3_sfd_timeout` with case seed 31005. The same decoy at
+  +3 ppm with the six-bin sweep gives the same outcome, with the SFD match
+  on noise 8 symbols after the decoy ends. The RTL and the model agree.
+  Copies with only the seed changed fail this way with 6 of the case seeds
+  31001 to 31025.
+- Test case `mp_l127_d4_ppm_m40_psr64_rx_timeout_seed31005`:
+  `mp_l127_d4_ppm_m40_psr64_rx_timeout` with case seed 31005. The packet
+  after the RX timeout reads `RES_FREQ` -5,309 against a true offset of
+  -5,368.7 (60 LSB off, limit 16) and ends with `NO_FP` and `INCONSISTENT`.
+  The RTL and the model agree. Copies with only the seed changed fail this
+  way with 1 of the case seeds 31001 to 31015, like the offset misses of
+  use case 1 below.
 - A preamble whose only qualified blocks hold SFD symbols gives no preamble
   first path. Such a packet reports `PRE_NONE`, its STS window is placed by
   the peak tap, and a multipath packet can then report `INCONSISTENT`, as
