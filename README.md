@@ -230,9 +230,10 @@ failing.
   `mp_l127_d4_ppm_m40_psr64_rx_timeout` with case seed 31005. The packet
   after the RX timeout reads `RES_FREQ` -5,309 against a true offset of
   -5,368.7 (60 LSB off, limit 16) and ends with `NO_FP` and `INCONSISTENT`.
-  The RTL and the model agree. Copies with only the seed changed fail this
-  way with 1 of the case seeds 31001 to 31015, like the offset misses of
-  use case 1 below.
+  The RTL and the model agree. Copies with only the seed changed end
+  without a first path with 3 of the case seeds 31001 to 31015, one of them
+  with `RES_FREQ` in a wrong bin (3,228), like the offset misses of use
+  case 1 below.
 - A preamble whose only qualified blocks hold SFD symbols gives no preamble
   first path. Such a packet reports `PRE_NONE`, its STS window is placed by
   the peak tap, and a multipath packet can then report `INCONSISTENT`, as
