@@ -200,6 +200,11 @@ outside CI, for example ``make test-top TB_RAND_COUNT=500 TB_RAND_FIRST=1000``.
 The draw depends on the solver, so a failing seed is kept as a directed case
 file (``dv/tests/cases/rnd_<seed>.txt``) rather than by its number.
 
+``make test-rand`` runs the random packets of the same range without the
+directed cases, into ``build/tb/soak`` (``<BUILD>/tb/soak`` when ``BUILD``
+is set), and also counts the packets drawn with an offset
+(``make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376``).
+
 Initial values
 --------------
 

@@ -1,5 +1,5 @@
 TB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
-TB_BUILD := $(TB_ROOT)/build/tb
+TB_BUILD := $(if $(BUILD),$(abspath $(BUILD)),$(TB_ROOT)/build)/tb
 TB_OBJ := $(TB_BUILD)/obj
 TB_BIN := $(TB_OBJ)/Vcuwb_tb
 TB_RUN := $(TB_BUILD)/run
