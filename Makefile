@@ -75,11 +75,24 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DESIGN ?= cuwb_top
 SYN_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-syn-$(SYN_DESIGN)
-SYN_HIER ?= 0
 SYN_REDUCED ?= 0
+
+# The whole block is synthesized with its eight units kept as modules and
+# everything below them flattened, so that ABC maps each unit on its own. A
+# flat run did not finish technology mapping, and keeping the smaller modules
+# as well makes Yosys 0.69 crash in opt_clean.
+ifeq ($(SYN_DESIGN),cuwb_top)
+SYN_HIER ?= 1
+else
+SYN_HIER ?= 0
+endif
+ifeq ($(SYN_DESIGN)-$(SYN_HIER),cuwb_top-1)
+SYN_KEEP := SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/keep_units.tcl SYNTH_MINIMUM_KEEP_SIZE=1000000000
+endif
+
 SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_DESIGN) \
-  SYNTH_HIERARCHICAL=$(SYN_HIER) REDUCED_SIZES=$(SYN_REDUCED)
+  SYNTH_HIERARCHICAL=$(SYN_HIER) REDUCED_SIZES=$(SYN_REDUCED) $(SYN_KEEP)
 SYN_RESULTS := $(SYN_WORK)/results/asap7/cuwb/base
 SYN_UNITS := u_fe u_acq u_sfd u_sts_feed u_sts_corr u_seg_comb u_fp u_csr
 
@@ -87,7 +100,7 @@ SYN_UNITS := u_fe u_acq u_sfd u_sts_feed u_sts_corr u_seg_comb u_fp u_csr
 synth: tools
 	@mkdir -p $(SYN_WORK) $(BUILD)/syn
 	TMPDIR=/tmp $(SYN_FLOW) synth
-	grep -E "^ +[0-9]+ +[0-9.Ee+-]+ +cells$$|Number of cells|Chip area for (top )?module|sequential elements" \
+	grep -E "^=== |^ +[0-9]+ +[0-9.Ee+-]+ +(cells|$(SYN_DESIGN))$$|Number of cells|Chip area for (top )?module|sequential elements" \
 	  $(SYN_WORK)/reports/asap7/cuwb/base/synth_stat.txt | tee $(BUILD)/syn/$(SYN_DESIGN).txt
 	for corner in WC BC; do \
 	  libs=$$($(SYN_FLOW) CORNER=$$corner print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
