@@ -86,7 +86,7 @@ from `make lint` to `make mutants` and prints the time of each step.
 | `make formal` | SymbiYosys proofs of polarity order, accumulator range and return to idle |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants.csv`, each against the one test its row names |
 | `make accuracy` | the full channel counts of the use cases, outside CI |
-| `make synth` | synthesis and timing on ASAP7 with the OpenROAD flow, outside CI |
+| `make synth` | synthesis of the whole block, or of one unit with `SYN_DESIGN`, and timing at both corners on ASAP7 with the OpenROAD flow, outside CI |
 | `make pnr` | layout of the units named in `PNR_UNITS` with the same flow, and one table of the results, outside CI |
 | `make gls-reset` | the synthesized netlist started from X in Icarus, every cell written as one assignment of its Liberty function, checking that every control output is known after reset, outside CI |
 | `make gls-top` | one short top-level case on the synthesized netlist in Verilator, each netlist flattened by Yosys onto the Liberty functions and built into its own library, checked against the model, outside CI |
@@ -130,18 +130,71 @@ does not fit a simulation run.
 | One top-level case on a netlist | passes, 1,046 of 1,046 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,816 cycles) on the same eight unit netlists (2,495,611 gates after flattening); run 367 s at 82 MB after about 17 min of flattening and 51 min of library builds (5.3 GB peak) | passes | `make gls-top GLS_UNITS=1` |
 | CI time | on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, on a shared machine): lint and elab 31 s, test 1,764 s, coverage 341 s, formal 122 s, mutants 1,963 s, 4,222 s in all; the CI run of the previous submission printed coverage 116 s, formal 85 s and mutants 933 s within 1,694 s in all | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` steps |
 
-Synthesis with the OpenROAD flow on ASAP7, each unit on its own at the
-constraints of `syn/constraint.sdc` (`make synth SYN_DESIGN=cuwb_<unit>`).
-Slack is from the synthesized netlist before placement, with ideal clocks and
-no wires. Setup is the worst over register and output endpoints, and hold is
-given at register endpoints. Every unit shows about -22 ps (WC) and -66 ps
-(BC) of hold at its output ports, because before placement the launching
-flops have no clock-tree delay while the port constraint carries 60 ps of it,
-so output hold is left to the layout. Every unit was synthesized from the RTL
-of this revision. `cuwb_acq` was run before the unread strongest-lag list of
-its peak drain and an unused port were removed and its ratio checks were held
-in reset, which leaves its netlist unchanged because synthesis had already
-dropped that list.
+`make synth` synthesizes the whole block at full size with the OpenROAD flow
+on ASAP7, from `syn/config.mk` and `syn/constraint.sdc`, and times the
+netlist at the slow (WC) and fast (BC) corners. It uses the flow's
+hierarchical synthesis with the eight units kept as modules
+(`syn/keep_units.tcl`). Everything inside a unit is flattened, and ABC maps
+each unit on its own. The netlist (`1_2_yosys.v` in the flow's results folder
+under `SYN_WORK`) contains `cuwb_top`, which has no cells of its own, and one
+module per unit named `cuwb_<unit>$cuwb_top.u_<unit>`. The flow's default of
+keeping every module above 1,000 gates makes Yosys 0.69 crash in `opt_clean`,
+and a flat run of the block did not finish technology mapping in 1 h 53 min.
+On this revision `make synth` took 1 h 20 min on the shared machine. Yosys
+took 1 h 08 min at 3.4 GB peak, and timing took about 5 min per corner at
+4.3 GB.
+
+Slack is from the netlist before placement, with ideal clocks and no wires.
+The figures of a unit are the worst over its register and macro endpoints,
+whether the path starts in the unit, in another unit or at an input port of
+the block. The worst hold slack at the output ports of the block is -21.6 ps
+(WC) and -66.4 ps (BC), because before placement the launching flops have no
+clock-tree delay while the port constraint carries 60 ps of it. Output hold
+is therefore left to the layout, as is the negative hold at the inputs of the
+register-file macros (`wdata_in`, `wen_in`) at the fast corner.
+
+| Unit | Cells | Area (um2) | Flops | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
+|---|---|---|---|---|---|---|---|
+| cuwb_fe | 64,608 | 10,025 | 4,961 | 583.1 | 40.9 | 1,146.2 | -15.8 |
+| cuwb_acq | 467,773 | 64,304 | 74,874 | 390.4 | 53.8 | 1,224.8 | 16.7 |
+| cuwb_sfd | 47,768 | 8,773 | 6,553 | 615.7 | 53.8 | 1,022.4 | -1.2 |
+| cuwb_sts_feed | 5,512 | 750 | 864 | 897.7 | 55.0 | 1,078.3 | 17.2 |
+| cuwb_sts_corr | 210,202 | 26,106 | 27,443 | 1,008.2 | 53.8 | 1,407.4 | 16.7 |
+| cuwb_seg_comb | 72,677 | 11,320 | 8,851 | 603.4 | 35.0 | 1,031.8 | -18.5 |
+| cuwb_fp | 210,384 | 24,526 | 13,173 | 716.8 | 53.8 | 1,372.8 | 16.7 |
+| cuwb_csr | 11,838 | 1,622 | 1,898 | 641.2 | 74.8 | 952.3 | 26.9 |
+| cuwb_top | 1,090,762 | 147,426 | 138,617 | 390.4 | 35.0 | 952.3 | -18.5 |
+
+The whole block meets setup at both corners. Its worst path at WC runs
+inside the `cuwb_acq` correlator, from `u_corr.lane_req` to
+`u_corr.drain_r`. The paths between units are those launched by a flop or
+macro that enter a unit through one of its input pins (32,201 endpoints).
+For each receiving unit the table below gives the worst of them, and every
+one meets setup and hold at both corners. The worst setup path at WC runs
+from `u_align.o_smp` in `cuwb_fe` to `u_nco.k_target_r` in `cuwb_acq`. The
+worst hold path at BC runs from the CIR page register of `cuwb_csr`
+(`u_regs.cir_page_r`) to the read enable of the CIR RAM of `cuwb_sfd`.
+
+| Receiving unit | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
+|---|---|---|---|---|
+| cuwb_fe | 684.9 | 54.8 | 1,369.3 | 17.1 |
+| cuwb_acq | 642.7 | 57.2 | 1,353.2 | 18.1 |
+| cuwb_sfd | 917.0 | 57.7 | 1,472.1 | 14.1 |
+| cuwb_sts_feed | 969.5 | 96.4 | 1,376.8 | 37.3 |
+| cuwb_sts_corr | 1,008.2 | 59.9 | 1,407.4 | 19.3 |
+| cuwb_seg_comb | 653.0 | 55.0 | 1,337.3 | 17.2 |
+| cuwb_fp | 952.4 | 55.0 | 1,497.9 | 17.2 |
+| cuwb_csr | 1,367.5 | 108.3 | 1,685.8 | 42.5 |
+
+A unit can also be synthesized alone (`make synth SYN_DESIGN=cuwb_<unit>`),
+flat and with its ports constrained like ports of the block. In these runs
+setup is the worst over register and output endpoints, and hold is given at
+register endpoints. Every unit shows about -22 ps (WC) and -66 ps (BC) of
+hold at its output ports, for the reason given above. Every unit was
+synthesized alone from the RTL of this revision. `cuwb_acq` was run before
+the unread strongest-lag list of its peak drain and an unused port were
+removed and its ratio checks were held in reset, which leaves its netlist
+unchanged because synthesis had already dropped that list.
 
 | Unit | Cells | Area (um2) | Flops | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 |---|---|---|---|---|---|---|---|
@@ -155,14 +208,9 @@ dropped that list.
 | cuwb_csr | 12,654 | 1,690 | 1,898 | 541.6 | 73.7 | 623.2 | 26.3 |
 | sum of the units | 1,087,714 | 147,030 | 138,580 | | | | |
 
-Every unit meets setup at both corners before placement. The tightest are
-`cuwb_seg_comb` (5.4 ps, a term register of the combiner datapath) and
-`cuwb_acq` (75.6 ps, a split product of the candidate ratio test). The
-negative hold figures at the fast corner are flop to register-file macro
-inputs (`wdata_in`, `wen_in`), left to the hold repair of the layout. The
-flat run of the whole block (`make synth` with `cuwb_top`) has not been
-repeated since it was stopped in technology mapping after 1 h 53 min, so the
-last row is the sum of the unit runs.
+Every unit meets setup at both corners when synthesized alone. The tightest
+are `cuwb_seg_comb` (5.4 ps, a term register of the combiner datapath) and
+`cuwb_acq` (75.6 ps, a split product of the candidate ratio test).
 
 Layout (`make pnr`) runs the stock flow on one unit at a time from
 `syn/config.mk` and `syn/constraint.sdc`, and slack at each corner comes from
@@ -302,10 +350,6 @@ failing.
   (26 bits) and the sample-index adds of `cuwb_sfd` (25 bits). The peak
   search of `cuwb_acq_peak` compares 39-bit powers in one stage, and `cuwb_fp` compares nine kept block ends of 26 bits
   with the RMARKER in one stage at the SFD match.
-- The whole block has not been synthesized flat (`make synth` with
-  `cuwb_top`). The last attempt did not finish technology mapping in
-  1 h 53 min on the shared machine, so the synthesis figures are those of the
-  eight units run one by one (about 1.09 million cells in all).
 - The layout of `cuwb_csr` stops in clock-tree synthesis after two attempts:
   inputs captured straight into result flops need more hold buffers than the
   flow allows, and the worst hold slack left is -11.7 ps. `cuwb_sfd` did not
