@@ -122,14 +122,21 @@ module cuwb_acq_qual
     end
   end
 
+  // the shift is taken into a signed variable and compared with signed
+  // constants, because an unsized '1 makes the compare unsigned and the shift
+  // logical, and then no negative component fits
+  function automatic logic fits_ref(input logic signed [SUM_W-1:0] value, input int shift);
+    logic signed [SUM_W-1:0] top;
+    top = value >>> (REF_W - 1 + shift);
+    return top == 0 || top == -1;
+  endfunction
+
   // smallest shift that fits the reference into 12 bits
   always_ff @(posedge i_clk) begin
     scale_r <= 4'(SCALE_MAX);
     for (int r = SCALE_MAX - 1; r >= 0; r--) begin
-      if ((snap_r.re >>> (REF_W - 1 + r)) == '0 || (snap_r.re >>> (REF_W - 1 + r)) == '1) begin
-        if ((snap_r.im >>> (REF_W - 1 + r)) == '0 || (snap_r.im >>> (REF_W - 1 + r)) == '1) begin
-          scale_r <= 4'(r);
-        end
+      if (fits_ref(snap_r.re, r) && fits_ref(snap_r.im, r)) begin
+        scale_r <= 4'(r);
       end
     end
     snap_d_r <= snap_r;
@@ -242,6 +249,11 @@ module cuwb_acq_qual
   endproperty
   a_one_pass_at_a_time :
   assert property (p_one_pass_at_a_time);
+
+  a_ref_scale_smallest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_kill)
+      stage_r[3] && is_ref_r && scale_r != '0 |->
+      cur_ref_r.re < -1024 || cur_ref_r.re > 1023 || cur_ref_r.im < -1024 || cur_ref_r.im > 1023);
 `endif
 
 endmodule
