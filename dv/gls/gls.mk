@@ -2,7 +2,8 @@ GLS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 GLS_BUILD ?= $(GLS_ROOT)/build/gls
 # GLS_UNITS=1 takes the top level of the RTL, which only wires the units, and
 # the unit netlists of make synth SYN_DESIGN=cuwb_<unit>, with % in
-# GLS_UNIT_WORK for the unit
+# GLS_UNIT_WORK for the unit. Otherwise the whole-block netlist must keep the
+# eight units as modules under its own cuwb_top.
 GLS_UNITS ?= 0
 GLS_UNIT_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-syn-cuwb_%
 GLS_UNIT_NAMES := fe acq sfd sts_feed sts_corr seg_comb fp csr
@@ -20,30 +21,31 @@ GLS_MACROS := $(GLS_ROOT)/syn/fakeregfile_128x64.sv
 
 ifeq ($(GLS_UNITS),1)
 GLS_MODE := units
-GLS_MODULES := $(addprefix cuwb_,$(GLS_UNIT_NAMES))
+GLS_NETLISTS := $(addprefix cuwb_,$(GLS_UNIT_NAMES))
 GLS_WIRING := $(GLS_ROOT)/rtl/pkg/cuwb_pkg.sv $(GLS_ROOT)/rtl/top/cuwb_top.sv
 $(foreach unit,$(GLS_UNIT_NAMES),$(eval \
   GLS_SOURCE_cuwb_$(unit) := $(subst %,$(unit),$(GLS_UNIT_WORK))/results/asap7/cuwb/base/1_2_yosys.v))
 else
 GLS_MODE := block
-GLS_MODULES := cuwb_top
-GLS_WIRING :=
+GLS_NETLISTS := cuwb_top
+GLS_WIRING := $(GLS_BUILD)/cells/block/cuwb_top.v
 GLS_SOURCE_cuwb_top := $(GLS_NETLIST)
 endif
 
-GLS_FLAT := $(foreach module,$(GLS_MODULES),$(GLS_BUILD)/flat/$(GLS_MODE)/$(module).v)
-GLS_CELLS := $(foreach module,$(GLS_MODULES),$(GLS_BUILD)/cells/$(GLS_MODE)/$(module).v)
+GLS_MODULES := $(addprefix cuwb_,$(GLS_UNIT_NAMES))
+GLS_CELLS_DIR := $(GLS_BUILD)/cells/$(GLS_MODE)
+GLS_CELLS := $(foreach module,$(GLS_NETLISTS) $(GLS_MODULES),$(GLS_CELLS_DIR)/$(module).v)
 GLS_OBJ := $(GLS_BUILD)/obj_$(GLS_MODE)
 GLS_LIBS := $(foreach module,$(GLS_MODULES),$(GLS_OBJ)/$(module)/lib$(module).a)
 GLS_BIN := $(GLS_OBJ)/Vcuwb_gls_top
 GLS_RUN := $(GLS_BUILD)/$(GLS_CASE)
 GLS_TIME = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "$(2) wall %e s peak %M kB" -a -o $(1))
 
-# Every netlist is verilated on its own into a library, because Verilator
-# needs about 5 kB per gate and the whole block has some 2.5 million. The
-# testbench then sees each library through the wrapper module that Verilator
-# writes for it. The generated files are compiled one by one, since by default
-# they are joined into one file for each job, tens of megabytes for cuwb_fp.
+# Every unit is verilated on its own into a library, so that one Verilator run
+# holds one unit and not the whole block. The testbench then sees each library
+# through the wrapper module that Verilator writes for it. The generated files
+# are compiled one by one, since by default they are joined into one file for
+# each job, tens of megabytes for cuwb_fp.
 GLS_LIB_VFLAGS := --cc --build -Wno-lint -Wno-style -Wno-UNOPTFLAT --x-assign unique --x-initial unique \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
   -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(GLS_JOBS) --build-jobs $(GLS_JOBS)
@@ -61,40 +63,35 @@ GLS_VFLAGS := --binary --timing --timescale 1ns/1ps -DSYNTHESIS --top-module cuw
 .PHONY: gls-reset gls-top gls-netlist gls-build
 
 gls-netlist:
-	@for file in $(foreach module,$(GLS_MODULES),$(GLS_SOURCE_$(module))); do \
+	@for file in $(foreach netlist,$(GLS_NETLISTS),$(GLS_SOURCE_$(netlist))); do \
 	  [ -f $$file ] || { echo "no netlist at $$file, run make synth first"; exit 1; }; \
 	done
 	@[ -n "$(GLS_LIBERTY)" ] || { echo "no ASAP7 Liberty files in $(GLS_LIBERTY_DIR)"; exit 1; }
 	@mkdir -p $(GLS_BUILD)
 
-# Each netlist is flattened onto the functions and flip-flops that Yosys reads
-# from the Liberty files of the slow corner, which make synth maps to. The
-# register-file macro stays an instance of its behavioural model. A cell
-# without a function (the clock gates) is missing from the library, so
-# hierarchy stops on it rather than leave its output undriven.
-define GLS_FLAT_RULE
-$(GLS_BUILD)/flat/$(GLS_MODE)/$(1).v: $(GLS_SOURCE_$(1))
-	@mkdir -p $$(dir $$@)
-	TMPDIR=/tmp $(YOSYS) -q -l $$(@:.v=.log) -p "\
-	  read_liberty -ignore_miss_func $(GLS_LIBERTY); \
-	  read_verilog -sv -lib $(GLS_MACROS); \
-	  read_verilog $$<; \
-	  hierarchy -check -top $(1); \
-	  flatten; \
-	  hierarchy -top $(1); \
-	  opt_clean -purge; \
-	  check -assert; \
-	  stat; \
-	  write_verilog -noattr $$@.tmp"
-	@mv $$@.tmp $$@
+# Every cell is written as one assignment of its Liberty function for each
+# output and every flip-flop as a register, one file for each module. Both
+# simulators take these files. The register-file macro stays an instance of
+# its behavioural model.
+define GLS_CELLS_RULE
+$(GLS_CELLS_DIR)/$(1).v: $(GLS_SOURCE_$(1)) $(GLS_ROOT)/dv/gls/gls_cells.py
+	@rm -rf $$@.d
+	python3 $(GLS_ROOT)/dv/gls/gls_cells.py $$< $$@.d $(GLS_LIBERTY)
+	@mv $$@.d/*.v $$(dir $$@) && rmdir $$@.d
 endef
-$(foreach module,$(GLS_MODULES),$(eval $(call GLS_FLAT_RULE,$(module))))
+$(foreach netlist,$(GLS_NETLISTS),$(eval $(call GLS_CELLS_RULE,$(netlist))))
+
+# the units of the whole-block netlist come out of its one conversion
+ifeq ($(GLS_MODE),block)
+$(foreach module,$(GLS_MODULES),$(GLS_CELLS_DIR)/$(module).v): $(GLS_CELLS_DIR)/cuwb_top.v
+	@[ -f $@ ] || { echo "no module $(basename $(notdir $@)) in $(GLS_NETLIST)"; exit 1; }
+endif
 
 define GLS_LIB_RULE
-$(GLS_OBJ)/$(1)/lib$(1).a: $(GLS_BUILD)/flat/$(GLS_MODE)/$(1).v $(GLS_MACROS)
+$(GLS_OBJ)/$(1)/lib$(1).a: $(GLS_CELLS_DIR)/$(1).v $(GLS_MACROS)
 	@rm -rf $$(dir $$@) && mkdir -p $$(dir $$@)
 	$$(call GLS_TIME,$$(dir $$@)time.txt,$(1)) verilator $(GLS_LIB_VFLAGS) --top-module $(1) --lib-create $(1) \
-	  -Mdir $$(dir $$@) $$^ > $$(dir $$@)build.log 2>&1 \
+	  -y $(GLS_CELLS_DIR) -Mdir $$(dir $$@) $$^ > $$(dir $$@)build.log 2>&1 \
 	  || { grep -E '^%(Error|Warning)' $$(dir $$@)build.log | head -40; tail -5 $$(dir $$@)build.log; exit 1; }
 	@cat $$(dir $$@)time.txt 2>/dev/null || true
 endef
@@ -111,23 +108,12 @@ $(GLS_BIN): $(GLS_LIBS) $(GLS_WIRING) $(GLS_ROOT)/dv/gls/cuwb_gls_top.sv $(GLS_R
 	  || { rm -f $@; grep -E '^%(Error|Warning)' $(GLS_OBJ)/build.log | head -40; tail -5 $(GLS_OBJ)/build.log; exit 1; }
 	@cat $(GLS_OBJ)/time.txt 2>/dev/null || true
 
-# Icarus takes the netlist with every cell written as one assignment of its
-# Liberty function, which keeps one net for each cell rather than one for each
-# gate and so compiles in less time and memory.
-define GLS_CELLS_RULE
-$(GLS_BUILD)/cells/$(GLS_MODE)/$(1).v: $(GLS_SOURCE_$(1)) $(GLS_ROOT)/dv/gls/gls_cells.py
-	@mkdir -p $$(dir $$@)
-	python3 $(GLS_ROOT)/dv/gls/gls_cells.py $$< $$@.tmp $(GLS_LIBERTY)
-	@mv $$@.tmp $$@
-endef
-$(foreach module,$(GLS_MODULES),$(eval $(call GLS_CELLS_RULE,$(module))))
-
 gls-reset: gls-netlist $(GLS_CELLS)
 	@command -v iverilog > /dev/null || { echo "missing tool: iverilog"; exit 1; }
 	@rm -f $(GLS_BUILD)/reset_time.txt
 	$(call GLS_TIME,$(GLS_BUILD)/reset_time.txt,compile) iverilog -g2012 -DSYNTHESIS -I$(GLS_ROOT)/dv/gls \
-	  -s cuwb_gls_reset -o $(GLS_BUILD)/reset.vvp $(GLS_ROOT)/dv/gls/cuwb_gls_reset.sv $(GLS_WIRING) $(GLS_CELLS) \
-	  $(GLS_MACROS) 2>&1 | tee $(GLS_BUILD)/reset_build.log
+	  -s cuwb_gls_reset -o $(GLS_BUILD)/reset.vvp $(GLS_ROOT)/dv/gls/cuwb_gls_reset.sv $(GLS_WIRING) $(GLS_MACROS) \
+	  -y $(GLS_CELLS_DIR) 2>&1 | tee $(GLS_BUILD)/reset_build.log
 	$(call GLS_TIME,$(GLS_BUILD)/reset_time.txt,run) vvp -n $(GLS_BUILD)/reset.vvp | tee $(GLS_BUILD)/reset.log
 	@cat $(GLS_BUILD)/reset_time.txt 2>/dev/null || true
 	@grep -q '^RESULT PASS' $(GLS_BUILD)/reset.log

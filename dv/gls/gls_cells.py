@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import gzip
+import os
 import re
 import sys
 
@@ -12,6 +13,7 @@ PIN = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
 SCALAR = re.compile(r'_[0-9]+_')
 SCALAR_REFERENCE = re.compile(r'(?<![\\\w.$])_[0-9]+_(?![\w$])')
 SCALAR_DECLARATION = re.compile(r'^\s*wire (_[0-9]+_);$')
+MODULE = re.compile(r'^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)\s*[(;]')
 OPERATORS = {'!': '~', '*': '&', '&': '&', '+': '|', '|': '|', '^': '^'}
 
 
@@ -101,7 +103,7 @@ def expression(function, values):
     return ' '.join(words)
 
 
-def translate(cells, source, out, part_size):
+def translate(cells, source, folder, part_size):
     count = 0
     cell_count = 0
     head = []
@@ -112,7 +114,11 @@ def translate(cells, source, out, part_size):
     for line in lines:
         instance = INSTANCE.match(line)
         if line.strip() == 'endmodule':
-            write_module(head, parts, registers, driver_part, out)
+            names = [match.group(1) for match in map(MODULE.match, head) if match]
+            if len(names) != 1:
+                raise ValueError('cannot read the name of a module, escaped names are not supported')
+            with open(os.path.join(folder, names[0] + '.v'), 'w') as out:
+                write_module(head, parts, registers, driver_part, out)
             head, parts, registers, driver_part = [], [], [], {}
             cell_count = 0
             continue
@@ -166,7 +172,6 @@ def translate(cells, source, out, part_size):
                 if SCALAR.fullmatch(target):
                     driver_part[target] = part
                 parts[part].append(f'    assign {target} = {expression(function, values)};\n')
-    out.writelines(head)
 
 
 # Icarus looks a signal up by a linear search of its scope, so the nets that
@@ -199,18 +204,19 @@ def write_module(head, parts, registers, driver_part, out):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('netlist')
-    parser.add_argument('output')
+    parser.add_argument('folder')
     parser.add_argument('liberty', nargs='+')
     parser.add_argument('--part-size', type=int, default=4096)
     arguments = parser.parse_args()
 
     cells = read_liberty(arguments.liberty)
     try:
-        with open(arguments.netlist) as source, open(arguments.output, 'w') as out:
+        with open(arguments.netlist) as source:
             if 'gls_state_' in source.read():
                 raise ValueError('the netlist already uses the prefix gls_state_')
             source.seek(0)
-            translate(cells, source, out, arguments.part_size)
+            os.makedirs(arguments.folder, exist_ok=True)
+            translate(cells, source, arguments.folder, arguments.part_size)
     except ValueError as error:
         sys.exit(f'gls_cells: {error}')
 
