@@ -169,7 +169,14 @@ module cuwb_gls_top;
     $fdisplay(dump_fd, "beats %0d %0d", beats, beat);
     dump_reg(REG_EVENTS, 32'hFFFF_FFFF);
     dump_reg(REG_STATUS, 32'h0000_004F);
-    for (int addr = 'h100; addr <= 'h140; addr += 4) dump_reg(12'(addr), 32'hFFFF_FFFF);
+
+    // Every transfer takes two cycles, so the result block is read a second
+    // time one cycle later. A result flop that toggles while it should hold
+    // then shows in one of the two passes.
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) next_cycle();
+      for (int addr = 'h100; addr <= 'h140; addr += 4) dump_reg(12'(addr), 32'hFFFF_FFFF);
+    end
     dump_reg(12'h020, 32'hFFFF_FFFF);
     dump_reg(12'h024, 32'hFFFF_FFFF);
     if (cir != 0)
