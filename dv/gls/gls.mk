@@ -75,9 +75,10 @@ gls-netlist:
 # its behavioural model.
 define GLS_CELLS_RULE
 $(GLS_CELLS_DIR)/$(1).v: $(GLS_SOURCE_$(1)) $(GLS_ROOT)/dv/gls/gls_cells.py
-	@rm -rf $$@.d
-	python3 $(GLS_ROOT)/dv/gls/gls_cells.py $$< $$@.d $(GLS_LIBERTY)
+	@rm -rf $$@.d && mkdir -p $$(dir $$@)
+	$$(call GLS_TIME,$(GLS_CELLS_DIR)/time.txt,$(1)) python3 $(GLS_ROOT)/dv/gls/gls_cells.py $$< $$@.d $(GLS_LIBERTY)
 	@mv $$@.d/*.v $$(dir $$@) && rmdir $$@.d
+	@tail -1 $(GLS_CELLS_DIR)/time.txt 2>/dev/null || true
 endef
 $(foreach netlist,$(GLS_NETLISTS),$(eval $(call GLS_CELLS_RULE,$(netlist))))
 

@@ -88,8 +88,8 @@ from `make lint` to `make mutants` and prints the time of each step.
 | `make accuracy` | the full channel counts of the use cases, outside CI |
 | `make synth` | synthesis and timing on ASAP7 with the OpenROAD flow, outside CI |
 | `make pnr` | layout of the units named in `PNR_UNITS` with the same flow, and one table of the results, outside CI |
-| `make gls-reset` | the synthesized netlist started from X in Icarus, every cell written as one assignment of its Liberty function, checking that every control output is known after reset, outside CI |
-| `make gls-top` | one short top-level case on the synthesized netlist in Verilator, each netlist flattened by Yosys onto the Liberty functions and built into its own library, checked against the model, outside CI |
+| `make gls-reset` | the synthesized netlist started from X in Icarus, checking that every control output is known after reset, outside CI |
+| `make gls-top` | one short top-level case on the synthesized netlist in Verilator, each unit built into its own library, checked against the model, outside CI |
 
 The tools are Verilator 5.052 with `z3` for `randomize()`, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, `eqy`, the OpenROAD flow
