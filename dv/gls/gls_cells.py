@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import gzip
+import io
 import os
 import re
 import sys
@@ -14,6 +15,7 @@ SCALAR = re.compile(r'_[0-9]+_')
 SCALAR_REFERENCE = re.compile(r'(?<![\\\w.$])_[0-9]+_(?![\w$])')
 SCALAR_DECLARATION = re.compile(r'^\s*wire (_[0-9]+_);$')
 MODULE = re.compile(r'^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)\s*[(;]')
+MODULE_NAME = re.compile(r'^module\s+(\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)', re.MULTILINE)
 OPERATORS = {'!': '~', '*': '&', '&': '&', '+': '|', '|': '|', '^': '^'}
 
 
@@ -201,6 +203,23 @@ def write_module(head, parts, registers, driver_part, out):
     out.write('endmodule\n')
 
 
+# Synthesis names a kept module after its instance path, as in
+# \cuwb_acq$cuwb_top.u_acq, which cannot serve as a make target or a Verilator
+# library name. Such a module takes the name in front of the $ when that is
+# unique, and otherwise its escaped name with every other character replaced
+# by an underscore.
+def plain_module_names(text):
+    names = [name.strip() for name in MODULE_NAME.findall(text)]
+    escaped = [name[1:] for name in names if name.startswith('\\')]
+    taken = [name for name in names if not name.startswith('\\')] + [name.split('$')[0] for name in escaped]
+    for name in escaped:
+        base = name.split('$')[0]
+        plain = base if taken.count(base) == 1 and re.fullmatch(r'[A-Za-z_]\w*', base) \
+            else re.sub(r'\W', '_', name)
+        text = text.replace(f'\\{name} ', f'{plain} ')
+    return text
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('netlist')
@@ -212,11 +231,11 @@ def main():
     cells = read_liberty(arguments.liberty)
     try:
         with open(arguments.netlist) as source:
-            if 'gls_state_' in source.read():
-                raise ValueError('the netlist already uses the prefix gls_state_')
-            source.seek(0)
-            os.makedirs(arguments.folder, exist_ok=True)
-            translate(cells, source, arguments.folder, arguments.part_size)
+            text = source.read()
+        if 'gls_state_' in text:
+            raise ValueError('the netlist already uses the prefix gls_state_')
+        os.makedirs(arguments.folder, exist_ok=True)
+        translate(cells, io.StringIO(plain_module_names(text)), arguments.folder, arguments.part_size)
     except ValueError as error:
         sys.exit(f'gls_cells: {error}')
 
