@@ -643,7 +643,9 @@ every cell by one continuous assignment of its Liberty function for each
 output, and a flip-flop by a register clocked on its ``clocked_on`` pin. The
 logic of a cell is not changed. Every module of the netlist is written to its
 own file in ``build/gls/cells/<mode>``, and both simulators find the
-submodules of a unit there through ``-y``.
+submodules of a unit there through ``-y``. A module that synthesis names
+after its instance path (``\cuwb_acq$cuwb_top.u_acq``) is renamed to the part
+in front of the ``$`` when no other module has that name.
 
 The cells are taken in blocks of 4,096, and the nets named ``_<n>_`` by Yosys
 and the registers of each block are declared in a generate block of their own
