@@ -77,12 +77,13 @@ define GLS_CELLS_RULE
 $(GLS_CELLS_DIR)/$(1).v: $(GLS_SOURCE_$(1)) $(GLS_ROOT)/dv/gls/gls_cells.py
 	@rm -rf $$@.d && mkdir -p $$(dir $$@)
 	$$(call GLS_TIME,$(GLS_CELLS_DIR)/time.txt,$(1)) python3 $(GLS_ROOT)/dv/gls/gls_cells.py $$< $$@.d $(GLS_LIBERTY)
-	@mv $$@.d/*.v $$(dir $$@) && rmdir $$@.d
+	@touch -r $$@.d/$(1).v $$@.d/*.v && mv $$@.d/*.v $$(dir $$@) && rmdir $$@.d
 	@tail -1 $(GLS_CELLS_DIR)/time.txt 2>/dev/null || true
 endef
 $(foreach netlist,$(GLS_NETLISTS),$(eval $(call GLS_CELLS_RULE,$(netlist))))
 
-# the units of the whole-block netlist come out of its one conversion
+# The units of the whole-block netlist come out of its one conversion, which
+# gives every file the time of cuwb_top.v so that no unit looks out of date.
 ifeq ($(GLS_MODE),block)
 $(foreach module,$(GLS_MODULES),$(GLS_CELLS_DIR)/$(module).v): $(GLS_CELLS_DIR)/cuwb_top.v
 	@[ -f $@ ] || { echo "no module $(basename $(notdir $@)) in $(GLS_NETLIST)"; exit 1; }
