@@ -712,10 +712,6 @@ Not yet run
 
 Spoofed packets are run only by ``make accuracy``.
 
-The gate-level targets have run only on the unit netlists (``GLS_UNITS=1``),
-and ``los_l31_d4_seg1`` is the only case run at gate level. A whole-block
-netlist would be verilated as one library of about 2.5 million gates, which at
-the 5.3 kB per gate measured on ``cuwb_acq`` and ``cuwb_fp`` would need about
-13 GB, so ``make gls-top`` has not run on one. The reduced sizes of the layout
-flow are parameters of single units, and the model has no reduced sizes, so a
-reduced netlist cannot be compared with it either.
+``los_l31_d4_seg1`` is the only case run at gate level. The reduced sizes of
+the layout flow are parameters of single units, and the model has no reduced
+sizes, so a reduced netlist cannot be compared with it.

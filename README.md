@@ -126,8 +126,8 @@ does not fit a simulation run.
 | Coverage | lines 990 of 1,091 (90.74%), branches 1,328 of 1,344 (98.81%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 85 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the netlists of all eight units (1,086,894 cells, `cuwb_acq` from before its ratio tests became one submodule) wired by the RTL top level, not on a whole-block netlist; compile 109 s at 6.1 GB, run 84 s | every control output known after reset | `make gls-reset GLS_UNITS=1` |
-| One top-level case on a netlist | passes, 1,046 of 1,046 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,816 cycles) on the same eight unit netlists (2,495,611 gates after flattening); run 367 s at 82 MB after about 17 min of flattening and 51 min of library builds (5.3 GB peak) | passes | `make gls-top GLS_UNITS=1` |
+| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the whole-block netlist of `make synth` (1,090,762 cells); conversion 26 s at 0.9 GB, compile 48 s at 6.2 GB, run 37 s | every control output known after reset | `make gls-reset` |
+| One top-level case on a netlist | passes, 1,063 of 1,063 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,851 cycles) on the same netlist; 1,468 s in all at 3.3 GB peak, of which the eight unit libraries took 1,206 s (`cuwb_acq` 425 s at 3.3 GB) and the run 246 s | passes | `make gls-top` |
 | CI time | on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, on a shared machine): lint and elab 31 s, test 1,764 s, coverage 341 s, formal 122 s, mutants 1,963 s, 4,222 s in all; the CI run of the previous submission printed coverage 116 s, formal 85 s and mutants 933 s within 1,694 s in all | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` steps |
 
 Synthesis with the OpenROAD flow on ASAP7, each unit on its own at the
@@ -316,14 +316,15 @@ failing.
   at its layout sizes, and `cuwb_fe` and `cuwb_seg_comb` have no layout sizes.
   Laying out their submodules one by one (`cuwb_fe_nbi_det` synthesizes alone
   to 29,177 cells) has not been tried.
-- The gate-level targets ran on the eight unit netlists wired by the RTL top
-  level, not on a whole-block netlist, which would need about 13 GB to
-  verilate as one library. The netlists are those of the unit synthesis
-  runs, with `cuwb_acq` synthesized before its two ratio tests became one
-  submodule (checked bit-exact by the unit and top-level tests, not at gate
-  level). Only `los_l31_d4_seg1` with seed 1 has run at gate level, and one
-  planted fault (the input of one flop of the first-path power register
-  inverted) was not caught by it.
+- `make gls-top` runs one case, `los_l31_d4_seg1` with seed 1, and one
+  fault has been planted at gate level: the D input of bit 3 of the
+  first-path power register of `cuwb_csr` inverted in a copy of the netlist.
+  That flop then toggles instead of holding. Every APB transfer takes two
+  cycles, so the flop was read in the same phase in this case and in six
+  other directed cases (run on the `cuwb_csr` unit netlist with the RTL of
+  the other units), and none of them caught it. The testbench now reads the
+  result block a second time after one idle cycle, and with the fault
+  `make gls-top` fails on register 0x110.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level
   testbenches test for X with a reduction XOR.
 - The interferer-detected cover point of `make coverage` is read from the
