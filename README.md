@@ -325,6 +325,10 @@ failing.
   the other units), and none of them caught it. The testbench now reads the
   result block a second time after one idle cycle, and with the fault
   `make gls-top` fails on register 0x110.
+- With `GLS_UNITS=1` the gate-level targets have not run on all eight unit
+  netlists of this revision, because the synthesis of `cuwb_acq` alone was
+  stopped to free memory for the layouts. Only the whole-block netlist has
+  run through both targets.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level
   testbenches test for X with a reduction XOR.
 - The interferer-detected cover point of `make coverage` is read from the
