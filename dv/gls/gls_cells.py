@@ -118,7 +118,7 @@ def translate(cells, source, folder, part_size):
         if line.strip() == 'endmodule':
             names = [match.group(1) for match in map(MODULE.match, head) if match]
             if len(names) != 1:
-                raise ValueError('cannot read the name of a module, escaped names are not supported')
+                raise ValueError('cannot read the name of a module')
             with open(os.path.join(folder, names[0] + '.v'), 'w') as out:
                 write_module(head, parts, registers, driver_part, out)
             head, parts, registers, driver_part = [], [], [], {}
