@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
 import gzip
+import io
+import os
 import re
 import sys
 
@@ -12,6 +14,8 @@ PIN = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
 SCALAR = re.compile(r'_[0-9]+_')
 SCALAR_REFERENCE = re.compile(r'(?<![\\\w.$])_[0-9]+_(?![\w$])')
 SCALAR_DECLARATION = re.compile(r'^\s*wire (_[0-9]+_);$')
+MODULE = re.compile(r'^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)\s*[(;]')
+MODULE_NAME = re.compile(r'^module\s+(\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)', re.MULTILINE)
 OPERATORS = {'!': '~', '*': '&', '&': '&', '+': '|', '|': '|', '^': '^'}
 
 
@@ -101,7 +105,7 @@ def expression(function, values):
     return ' '.join(words)
 
 
-def translate(cells, source, out, part_size):
+def translate(cells, source, folder, part_size):
     count = 0
     cell_count = 0
     head = []
@@ -112,7 +116,11 @@ def translate(cells, source, out, part_size):
     for line in lines:
         instance = INSTANCE.match(line)
         if line.strip() == 'endmodule':
-            write_module(head, parts, registers, driver_part, out)
+            names = [match.group(1) for match in map(MODULE.match, head) if match]
+            if len(names) != 1:
+                raise ValueError('cannot read the name of a module')
+            with open(os.path.join(folder, names[0] + '.v'), 'w') as out:
+                write_module(head, parts, registers, driver_part, out)
             head, parts, registers, driver_part = [], [], [], {}
             cell_count = 0
             continue
@@ -166,7 +174,6 @@ def translate(cells, source, out, part_size):
                 if SCALAR.fullmatch(target):
                     driver_part[target] = part
                 parts[part].append(f'    assign {target} = {expression(function, values)};\n')
-    out.writelines(head)
 
 
 # Icarus looks a signal up by a linear search of its scope, so the nets that
@@ -196,21 +203,39 @@ def write_module(head, parts, registers, driver_part, out):
     out.write('endmodule\n')
 
 
+# Synthesis names a kept module after its instance path, as in
+# \cuwb_acq$cuwb_top.u_acq, which cannot serve as a make target or a Verilator
+# library name. Such a module takes the name in front of the $ when that is
+# unique, and otherwise its escaped name with every other character replaced
+# by an underscore.
+def plain_module_names(text):
+    names = [name.strip() for name in MODULE_NAME.findall(text)]
+    escaped = [name[1:] for name in names if name.startswith('\\')]
+    taken = [name for name in names if not name.startswith('\\')] + [name.split('$')[0] for name in escaped]
+    for name in escaped:
+        base = name.split('$')[0]
+        plain = base if taken.count(base) == 1 and re.fullmatch(r'[A-Za-z_]\w*', base) \
+            else re.sub(r'\W', '_', name)
+        text = text.replace(f'\\{name} ', f'{plain} ')
+    return text
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('netlist')
-    parser.add_argument('output')
+    parser.add_argument('folder')
     parser.add_argument('liberty', nargs='+')
     parser.add_argument('--part-size', type=int, default=4096)
     arguments = parser.parse_args()
 
     cells = read_liberty(arguments.liberty)
     try:
-        with open(arguments.netlist) as source, open(arguments.output, 'w') as out:
-            if 'gls_state_' in source.read():
-                raise ValueError('the netlist already uses the prefix gls_state_')
-            source.seek(0)
-            translate(cells, source, out, arguments.part_size)
+        with open(arguments.netlist) as source:
+            text = source.read()
+        if 'gls_state_' in text:
+            raise ValueError('the netlist already uses the prefix gls_state_')
+        os.makedirs(arguments.folder, exist_ok=True)
+        translate(cells, io.StringIO(plain_module_names(text)), arguments.folder, arguments.part_size)
     except ValueError as error:
         sys.exit(f'gls_cells: {error}')
 
