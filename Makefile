@@ -98,19 +98,22 @@ synth: tools
 
 # layout on ASAP7 with the stock flow, one unit at a time because a route of
 # 40,000 cells takes about 12 GB. Large units take their layout sizes from
-# PNR_PARAMS_<unit> in syn/config.mk.
+# PNR_PARAMS_<unit> in syn/config.mk, and a unit too large even then is laid
+# out as the submodules listed in PNR_PIECES there.
 PNR_UNITS ?= cuwb_sts_feed cuwb_csr cuwb_sfd
 PNR_REDUCED_UNITS := cuwb_acq cuwb_sts_corr cuwb_fp
 PNR_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-pnr
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0 \
   REDUCED_SIZES=1
+PNR_PRINT = $(call PNR_FLOW,$(1)) print-$(2) | sed -n 's/^$(2): //p'
 
 .PHONY: pnr pnr-report pnr-lint
 pnr: tools
 	@for unit in $(PNR_UNITS); do \
 	  mkdir -p $(PNR_WORK)/$$unit; \
-	  sizes="$$($(call PNR_FLOW,$$unit) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
+	  sizes="$$($(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS))"; \
+	  echo "$$sizes" > $(PNR_WORK)/$$unit/sizes.txt; \
 	  echo "pnr: $$unit$${sizes:+ at $$sizes}, log in $(PNR_WORK)/$$unit/flow.log"; \
 	  TMPDIR=/tmp $(call PNR_FLOW,$$unit) > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "pnr: $$unit flow failed"; \
 	done
@@ -121,6 +124,7 @@ pnr-report:
 	@for unit in $(PNR_UNITS); do \
 	  res=$(PNR_WORK)/$$unit/results/asap7/cuwb/base; \
 	  [ -f $$res/6_final.odb ] || continue; \
+	  [ -f $(PNR_WORK)/$$unit/sizes.txt ] || $(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS) > $(PNR_WORK)/$$unit/sizes.txt; \
 	  WC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=WC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  BC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=BC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  ODB=$$res/6_final.odb SDC=$$res/6_final.sdc SPEF=$$res/6_final.spef \
@@ -128,12 +132,14 @@ pnr-report:
 	done
 	python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
 
-# every large unit at its layout sizes through both linters and the elaboration checks
+# every large unit and every piece at its layout sizes through both linters
+# and the elaboration checks
 pnr-lint: tools
-	@mkdir -p $(BUILD)/pnr-lint
-	@for unit in $(PNR_REDUCED_UNITS); do \
+	@mkdir -p $(BUILD)/pnr-lint $(PNR_WORK)/cuwb_acq
+	@pieces="$$($(call PNR_PRINT,cuwb_acq,PNR_PIECES))"; \
+	for unit in $(PNR_REDUCED_UNITS) $$pieces; do \
 	  mkdir -p $(PNR_WORK)/$$unit; \
-	  params="$$($(call PNR_FLOW,$$unit) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
+	  params="$$($(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS))"; \
 	  set -- $$params; gen=""; \
 	  while [ $$# -ge 2 ]; do gen="$$gen -G$$1=$$2"; shift 2; done; \
 	  echo "pnr-lint: $$unit$$gen"; \

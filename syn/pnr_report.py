@@ -17,7 +17,8 @@ def unit_row(work, unit):
     logs = base / "logs/asap7/cuwb/base"
     stat = base / "reports/asap7/cuwb/base/synth_stat.txt"
     check = base / "check.txt"
-    for path in (logs / "6_report.json", logs / "5_2_route.json", stat, check):
+    sizes = base / "sizes.txt"
+    for path in (logs / "6_report.json", logs / "5_2_route.json", stat, check, sizes):
         if not path.is_file():
             return fail(unit, f"missing {path.name}")
 
@@ -41,6 +42,7 @@ def unit_row(work, unit):
     try:
         row = {
             "unit": unit,
+            "sizes": sizes.read_text().strip(),
             "cells": cells[-1],
             "area": finish["finish__design__instance__area__stdcell"],
             "util": finish["finish__design__instance__utilization"],
@@ -62,6 +64,7 @@ def main():
     args = parser.parse_args()
 
     ok = True
+    rows = []
     print("| Unit | Cells after synthesis | Area (um2) | Util | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |")
     print("|---|---|---|---|---|---|---|---|---|---|")
     for unit in args.units:
@@ -69,11 +72,19 @@ def main():
         if row is None:
             ok = False
             continue
+        rows.append(row)
         s = row["slack"]
-        print(f"| {unit} | {row['cells']:,} | {row['area']:,.0f} | {row['util']:.2f} | {s['WC', 'setup']:.1f} | "
+        name = f"{unit} at {row['sizes']}" if row["sizes"] else unit
+        print(f"| {name} | {row['cells']:,} | {row['area']:,.0f} | {row['util']:.2f} | {s['WC', 'setup']:.1f} | "
               f"{s['WC', 'hold']:.1f} | {s['BC', 'setup']:.1f} | {s['BC', 'hold']:.1f} | {row['drc']} | {row['unrouted']} |")
         clean = row["drc"] == 0 and row["unrouted"] == 0 and min(s.values()) >= 0
         ok = ok and clean
+
+    # totals for the pieces of one unit
+    if len(rows) > 1:
+        cells = sum(row["cells"] for row in rows)
+        area = sum(row["area"] for row in rows)
+        print(f"| sum of the {len(rows)} rows | {cells:,} | {area:,.0f} | | | | | | | |")
     print("pnr: all units routed and timed clean" if ok else "pnr: FAIL")
     return 0 if ok else 1
 
