@@ -31,6 +31,9 @@ export GDS_ALLOW_EMPTY = fake.*
 PNR_PARAMS_cuwb_acq = LANES 4 SYMBOL_MAX 16 STRONG 2
 PNR_PARAMS_cuwb_sts_corr = LANES 4
 PNR_PARAMS_cuwb_fp = SPAN 32 BINS 16
+ifeq ($(REDUCED_SIZES),1)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
+endif
 
 # Units still too large at their layout sizes are laid out piece by piece.
 # Each piece is a submodule with the parameters its parent gives it at the
@@ -41,7 +44,3 @@ PNR_PARAMS_cuwb_acq_fold = BANKS 4 SYMBOL_MAX 16
 PNR_PARAMS_cuwb_acq_corr = LANES 4
 PNR_PARAMS_cuwb_acq_strong = COUNT 2
 PNR_PARAMS_cuwb_acq_dot = COUNT 2
-
-ifeq ($(REDUCED_SIZES),1)
-export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
-endif
