@@ -223,8 +223,9 @@ A reduced unit keeps every submodule and pipeline stage, and at least two
 lanes. Only counts of lanes, banks, rows, taps, list entries and bins change, and the ports
 keep the widths of the block. Paths whose depth follows a count, such as the
 bank read multiplexer of ``cuwb_sts_corr``, are therefore shorter than in the
-block. ``make pnr-lint`` runs every reduced unit through Verilator, slang
-and the elaboration checks of ``make elab``. The reduced units are not
+block. ``make pnr-lint`` runs every reduced unit and every layout piece at
+its layout parameters through Verilator, slang and the elaboration checks of
+``make elab``. The reduced units are not
 simulated, because a configuration past their sizes (a longer symbol, for
 example) is outside their range.
 
@@ -235,3 +236,8 @@ multipliers at the sample rate, and the combiner holds four 24 x 28-bit
 products, the power squares and a 15-step CORDIC. In ``cuwb_acq`` the carrier loop (alias check,
 strongest-lag list, inner product and NCO update) keeps its full width, so
 the unit stays above 40,000 cells even at four lanes.
+
+``cuwb_acq`` is therefore laid out as its nine submodules, the pieces listed
+by ``PNR_PIECES`` in ``syn/config.mk``, each with the parameters that the
+unit passes to it at its layout sizes. The acquisition chapter lists them
+under Layout pieces. No layout contains the unit as a whole.

@@ -688,3 +688,65 @@ configuration needs a longer symbol and the estimate reads eight lags.
      - 2 to 8
      - entries of the strongest-lag list of the estimate and the carrier
        loop, and the length of the inner product ``dot``
+
+Layout pieces
+-------------
+
+At its layout sizes the unit still synthesizes to more than 60,000 cells,
+because the carrier loop keeps its full width. It is therefore laid out as
+its nine submodules, each as a top module of its own with the parameters
+that ``cuwb_acq`` passes to it at its layout sizes. ``PNR_PIECES`` in
+``syn/config.mk`` lists the pieces, and ``PNR_PARAMS_<module>`` sets the
+parameters of those that take any.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 30 34
+
+   * - Piece
+     - Instance
+     - Layout parameters
+     - Contains
+   * - ``cuwb_acq_nco``
+     - ``u_nco``
+     - none
+     - frequency sweep, estimate and carrier loop, with the alias check
+       (``cuwb_acq_alias``) and its two angle CORDICs
+   * - ``cuwb_acq_peak``
+     - ``u_peak``
+     - none
+     - peak, off-peak mean, candidate window and the two ratio tests
+   * - ``cuwb_acq_dot``
+     - ``u_dot``
+     - ``COUNT`` 2
+     - inner product of the strongest lags and its angle CORDIC
+   * - ``cuwb_acq_fold``
+     - ``u_fold``
+     - ``BANKS`` 4, ``SYMBOL_MAX`` 16
+     - both fold buffers and their register files
+   * - ``cuwb_acq_qual``
+     - ``u_qual``
+     - none
+     - block qualification
+   * - ``cuwb_acq_corr``
+     - ``u_corr``
+     - ``LANES`` 4
+     - ternary correlator and its rotator
+   * - ``cuwb_acq_pow``
+     - ``u_pow``
+     - none
+     - lag power
+   * - ``cuwb_acq_strong``
+     - ``u_strong``
+     - ``COUNT`` 2
+     - strongest-lag list
+   * - ``cuwb_acq_ctl``
+     - ``u_ctl``
+     - none
+     - block timing, fold writes, search and confirmation
+
+The pieces leave out what belongs to ``cuwb_acq`` itself: one flop
+(``pass_qual_r``), four gates and the wires between the pieces. A path from
+one piece to another is timed in each piece against the port delays of
+``syn/constraint.sdc``, not as one path, so the layouts of the pieces do not
+show that the unit meets timing as a whole.
