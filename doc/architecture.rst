@@ -237,7 +237,22 @@ products, the power squares and a 15-step CORDIC. In ``cuwb_acq`` the carrier lo
 strongest-lag list, inner product and NCO update) keeps its full width, so
 the unit stays above 40,000 cells even at four lanes.
 
-``cuwb_acq`` is therefore laid out as its nine submodules, the pieces listed
-by ``PNR_PIECES`` in ``syn/config.mk``, each with the parameters that the
-unit passes to it at its layout sizes. The acquisition chapter lists them
-under Layout pieces. No layout contains the unit as a whole.
+Layout pieces
+-------------
+
+A unit that stays past 40,000 cells at its layout sizes, or that has none,
+is laid out as pieces. A piece is one of its submodules, laid out as a top
+module of its own from the same ``syn/config.mk`` and
+``syn/constraint.sdc``, with the parameters that its parent passes to it (at
+the parent's layout sizes where it has them). ``PNR_PIECES`` in
+``syn/config.mk`` lists every piece, and ``PNR_PARAMS_<module>`` sets the
+parameters of those that take any. ``make pnr PNR_UNITS=<piece>`` lays out a
+piece, and ``make pnr-report`` labels each row with the parameters that its
+run used.
+
+The pieces leave out the cells of the parent's own module and the wires
+between the pieces. A path from one piece to another is timed in each piece
+only against the port delays of the constraints, not as one path. No layout
+therefore contains such a unit as a whole, and the layouts of its pieces do
+not show that the unit meets timing. ``cuwb_acq`` is laid out as its nine
+submodules, which the acquisition chapter lists under Layout pieces.

@@ -693,11 +693,9 @@ Layout pieces
 -------------
 
 At its layout sizes the unit still synthesizes to more than 60,000 cells,
-because the carrier loop keeps its full width. It is therefore laid out as
-its nine submodules, each as a top module of its own with the parameters
-that ``cuwb_acq`` passes to it at its layout sizes. ``PNR_PIECES`` in
-``syn/config.mk`` lists the pieces, and ``PNR_PARAMS_<module>`` sets the
-parameters of those that take any.
+because its fixed-width arithmetic does not shrink with them. It is laid out as
+its nine submodules, each with the parameters that ``cuwb_acq`` passes to it
+at its layout sizes (see the architecture chapter, Layout pieces).
 
 .. list-table::
    :header-rows: 1
@@ -745,8 +743,5 @@ parameters of those that take any.
      - none
      - block timing, fold writes, search and confirmation
 
-The pieces leave out what belongs to ``cuwb_acq`` itself: one flop
-(``pass_qual_r``), four gates and the wires between the pieces. A path from
-one piece to another is timed in each piece against the port delays of
-``syn/constraint.sdc``, not as one path, so the layouts of the pieces do not
-show that the unit meets timing as a whole.
+No piece contains the cells of ``cuwb_acq`` itself, which are one flop
+(``pass_qual_r``) and four gates.
