@@ -693,9 +693,10 @@ Layout pieces
 -------------
 
 At its layout sizes the unit still synthesizes to more than 60,000 cells,
-because its fixed-width arithmetic does not shrink with them. It is laid out as
-its nine submodules, each with the parameters that ``cuwb_acq`` passes to it
-at its layout sizes (see the architecture chapter, Layout pieces).
+because most of its arithmetic has fixed widths that no size parameter
+reaches. It is laid out as its nine submodules, each with the parameters
+that ``cuwb_acq`` passes to it at its layout sizes (see the architecture
+chapter, Layout pieces).
 
 .. list-table::
    :header-rows: 1
