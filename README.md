@@ -106,8 +106,9 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | 84 of 85 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
+| Top-level cases | 91 of 92 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
 | Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
+| Random soak | 376 of 376 random packets pass (seeds 25 to 400), 118 of them with offsets up to 39.5 ppm and 141 with an action ahead of the checked packet, of which 11 were left out because the model found no result. Every result register and CIR word is bit-exact against the model, with no assertion failure and no watchdog time-out. With five more initial states (7201 to 7205), 25 of 25 initial-value runs pass | all pass | `make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376`, `make test-xinit TB_XINIT_SEEDS="7201 7202 7203 7204 7205"` |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
 | Accuracy CI subset | every packet's outcome through the RTL bit-exact with the model on the same input | all match | `make accuracy-ci` |
 | First-path error, window edges | 0.009 ns with the path on tap 0, 0.042 ns on tap 255 (`los_l31_d4_win_first`, `los_l31_d4_win_last`) | 0.3 ns | `make test-top` |
@@ -123,7 +124,7 @@ does not fit a simulation run.
 | CIR taps against floating point | worst 4.71 sigma, rms 1.000 sigma over 900 packets at up to 40 ppm (model engine), and 4.01 sigma over 19 RTL packets at up to 40 ppm; bound 6 sigma | bound of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
 | Noise estimate on white noise | mean 0.7275 m against the expected 0.7216 m ± 0.0117, KS 0.0251, model engine | KS under 0.0617 | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | RTL at offsets | 30 packets at up to 40 ppm through the RTL, equal to the model in every result register and CIR word; 16 of 20 ranging packets within 0.3 ns, 10 of 10 early-energy packets flagged, `RES_FREQ` within 16 LSB in 30 of 30 | bit-exact | `make accuracy ACC_PPM_MAX=40 ACC_KINDS=ranging,early ACC_COUNTS=ranging=20,early=10` |
-| Coverage | lines 990 of 1,091 (90.74%), branches 1,328 of 1,344 (98.81%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 85 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 990 of 1,091 (90.74%), branches 1,329 of 1,344 (98.88%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 92 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the netlists of all eight units (1,086,894 cells, `cuwb_acq` from before its ratio tests became one submodule) wired by the RTL top level, not on a whole-block netlist; compile 109 s at 6.1 GB, run 84 s | every control output known after reset | `make gls-reset GLS_UNITS=1` |
@@ -213,6 +214,26 @@ failing.
   on the noise about 87 symbols after the decoy, so the packet that follows
   is lost and the result has no first path. The RTL and the model agree, and
   the class test of the SFD matcher does not prevent it.
+- Test case `los_l31_d4_sfd_timeout_seed31007`: `los_l31_d4_sfd_timeout`
+  with case seed 31007. The SFD matches on the noise after the 32-symbol
+  decoy before `SFD_TIMEOUT` (32) runs out, so no timeout is counted and the
+  packet that follows reports `INCONSISTENT` with a first path about 13 µs
+  early. The RTL and the model agree. Copies of the case with only the seed
+  changed fail this way with 4 of the case seeds 31001 to 31025.
+- Test case `los_l31_d4_ppm_p3_sfd_timeout_seed31005`:
+  `los_l31_d4_ppm_p3_sfd_timeout` with case seed 31005. The same decoy at
+  +3 ppm with the six-bin sweep gives the same outcome, with the SFD match
+  on noise 8 symbols after the decoy ends. The RTL and the model agree.
+  Copies with only the seed changed fail this way with 6 of the case seeds
+  31001 to 31025.
+- Test case `mp_l127_d4_ppm_m40_psr64_rx_timeout_seed31005`:
+  `mp_l127_d4_ppm_m40_psr64_rx_timeout` with case seed 31005. The packet
+  after the RX timeout reads `RES_FREQ` -5,309 against a true offset of
+  -5,368.7 (60 LSB off, limit 16) and ends with `NO_FP` and `INCONSISTENT`.
+  The RTL and the model agree. Copies with only the seed changed end
+  without a first path with 3 of the case seeds 31001 to 31015, one of them
+  with `RES_FREQ` in a wrong bin (3,228), like the offset misses of use
+  case 1 below.
 - A preamble whose only qualified blocks hold SFD symbols gives no preamble
   first path. Such a packet reports `PRE_NONE`, its STS window is placed by
   the peak tap, and a multipath packet can then report `INCONSISTENT`, as
@@ -331,9 +352,6 @@ failing.
 - `cuwb_acq_vangle` repeats the sequential angle CORDIC of
   `cuwb_fe_nbi_cordic` behind its own input scaling. One module should serve
   both.
-- The model still forms the power-ordered strongest-lag list of the peak
-  drain, which the RTL no longer has, and prints it in its trace. No check
-  reads it.
 - `scripts/mutants.py` now draws with simpler rules than the ones that drew
   the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
   reproduce those rows. Later draws only add rows.
@@ -349,3 +367,10 @@ failing.
 - The acquisition unit testbench does not catch mutant m08 (the snapshot of
   the qualification sum taken in every cycle but the pass start), so its row
   runs the top-level case `los_l31_d4_seg1`, which does.
+- These features have no top-level test: the latch of `SYSTIME_HI` and the
+  wrap of the system time (2^25 cycles before bits 39:32 change), the
+  saturation of `CNT_FALSE_DET` and `CNT_SFD_TO` (65,535 events), the
+  saturation of the net slip (about 1.5 million cycles at 40 ppm) and the
+  wrap of the chip index at 2^24. The noise estimate on white noise is
+  measured on the model only. The verification chapter (Features at the top
+  level) maps every other feature to its cases.
