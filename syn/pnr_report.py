@@ -65,7 +65,7 @@ def main():
 
     ok = True
     rows = []
-    print("| Unit | Cells after synthesis | Area (um2) | Util | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |")
+    print("| Unit | Cells after synthesis | Area (um2) | Util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |")
     print("|---|---|---|---|---|---|---|---|---|---|")
     for unit in args.units:
         row = unit_row(args.work, unit)
