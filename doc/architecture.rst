@@ -223,8 +223,9 @@ A reduced unit keeps every submodule and pipeline stage, and at least two
 lanes. Only counts of lanes, banks, rows, taps, list entries and bins change, and the ports
 keep the widths of the block. Paths whose depth follows a count, such as the
 bank read multiplexer of ``cuwb_sts_corr``, are therefore shorter than in the
-block. ``make pnr-lint`` runs every reduced unit through Verilator, slang
-and the elaboration checks of ``make elab``. The reduced units are not
+block. ``make pnr-lint`` runs every reduced unit and every layout piece at
+its layout parameters through Verilator, slang and the elaboration checks of
+``make elab``. The reduced units are not
 simulated, because a configuration past their sizes (a longer symbol, for
 example) is outside their range.
 
@@ -235,3 +236,23 @@ multipliers at the sample rate, and the combiner holds four 24 x 28-bit
 products, the power squares and a 15-step CORDIC. In ``cuwb_acq`` the carrier loop (alias check,
 strongest-lag list, inner product and NCO update) keeps its full width, so
 the unit stays above 40,000 cells even at four lanes.
+
+Layout pieces
+-------------
+
+A unit that stays past 40,000 cells at its layout sizes, or that has none,
+is laid out as pieces. A piece is one of its submodules, laid out as a top
+module of its own from the same ``syn/config.mk`` and
+``syn/constraint.sdc``, with the parameters that its parent passes to it (at
+the parent's layout sizes where it has them). ``PNR_PIECES`` in
+``syn/config.mk`` lists every piece, and ``PNR_PARAMS_<module>`` sets the
+parameters of those that take any. ``make pnr PNR_UNITS=<piece>`` lays out a
+piece, and ``make pnr-report`` labels each row with the parameters that its
+run used.
+
+The pieces leave out the cells of the parent's own module and the wires
+between the pieces. A path from one piece to another is timed in each piece
+only against the port delays of the constraints, not as one path. No layout
+therefore contains such a unit as a whole, and the layouts of its pieces do
+not show that the unit meets timing. ``cuwb_acq`` is laid out as its nine
+submodules, which the acquisition chapter lists under Layout pieces.
