@@ -31,6 +31,12 @@ export GDS_ALLOW_EMPTY = fake.*
 PNR_PARAMS_cuwb_acq = LANES 4 SYMBOL_MAX 16 STRONG 2
 PNR_PARAMS_cuwb_sts_corr = LANES 4
 PNR_PARAMS_cuwb_fp = SPAN 32 BINS 16
+
+# pieces of cuwb_fe and cuwb_seg_comb at the parameters of their parent
+PNR_PARAMS_cuwb_seg_comb_cordic = IN_W 56
+# the datapath has four adder trees, and this is the power tree, the largest
+PNR_PARAMS_cuwb_seg_comb_csa = COUNT 18 W 54 STAGES 2
+
 ifeq ($(REDUCED_SIZES),1)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
 endif
