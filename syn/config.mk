@@ -33,6 +33,9 @@ PNR_PARAMS_cuwb_sts_corr = LANES 4
 PNR_PARAMS_cuwb_fp = SPAN 32 BINS 16
 
 # pieces of cuwb_fe and cuwb_seg_comb at the parameters of their parent
+PNR_PIECES += cuwb_fe_nbi_det cuwb_fe_nbi_cancel cuwb_fe_derot cuwb_fe_nco
+PNR_PIECES += cuwb_fe_blank_dc cuwb_fe_align cuwb_fe_delay
+PNR_PIECES += cuwb_seg_comb_strong cuwb_seg_comb_cordic cuwb_seg_comb_rel cuwb_seg_comb_csa
 PNR_PARAMS_cuwb_seg_comb_cordic = IN_W 56
 # the datapath has four adder trees, and this is the power tree, the largest
 PNR_PARAMS_cuwb_seg_comb_csa = COUNT 18 W 54 STAGES 2
