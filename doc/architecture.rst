@@ -256,3 +256,99 @@ only against the port delays of the constraints, not as one path. No layout
 therefore contains such a unit as a whole, and the layouts of its pieces do
 not show that the unit meets timing. ``cuwb_acq`` is laid out as its nine
 submodules, which the acquisition chapter lists under Layout pieces.
+
+Front end and combiner pieces
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cuwb_fe`` and ``cuwb_seg_comb`` have no layout sizes and are laid out as
+the pieces below. The cells are those of a hierarchical synthesis of each
+unit (``make synth SYN_DESIGN=<unit> SYN_HIER=1``), which keeps the
+submodule boundaries and gives 70,476 cells for ``cuwb_fe`` and 89,411 for
+``cuwb_seg_comb``, against 64,991 and 71,590 when flat. Synthesis merges
+small submodules into their parent, so ``cuwb_fe_nbi``,
+``cuwb_fe_nbi_acc``, ``cuwb_seg_comb_add`` and ``cuwb_seg_comb_acc`` are
+counted with the module that instantiates them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Instance
+     - Parameters
+     - Cells
+     - Contents
+   * - ``cuwb_fe_nbi_det``
+     - ``u_nbi.u_det``
+     - none
+     - 30,375
+     - interferer detector, its window sums and two angle CORDICs
+   * - ``cuwb_fe_nbi_cancel``
+     - ``u_nbi.u_cancel``
+     - none
+     - 23,338
+     - notch canceller, its weight CORDIC and tone tables
+   * - ``cuwb_fe_derot``
+     - ``u_derot``
+     - none
+     - 8,132
+     - offset derotation and clamp
+   * - ``cuwb_fe_nco``
+     - ``u_nco``
+     - none
+     - 3,254
+     - offset NCO and its sine tables
+   * - ``cuwb_fe_blank_dc``
+     - ``u_blank_dc``
+     - none
+     - 2,483
+     - blanking of saturated samples and DC removal
+   * - ``cuwb_fe_align``
+     - ``u_align``
+     - none
+     - 1,602
+     - drift aligner
+   * - ``cuwb_fe_delay``
+     - ``u_delay``
+     - none
+     - 881 and six register-file macros
+     - STS delay line and blanked counts
+   * - ``cuwb_seg_comb_strong``
+     - ``u_dp.u_strong``
+     - none
+     - 14,129
+     - strongest-tap list
+   * - ``cuwb_seg_comb_cordic``
+     - ``u_dp.u_cordic``
+     - ``IN_W`` 56
+     - 11,892
+     - phase CORDIC and derotation factor
+   * - ``cuwb_seg_comb_rel``
+     - ``u_dp.u_rel``
+     - none
+     - 7,765
+     - reliability test
+   * - ``cuwb_seg_comb_csa``
+     - ``u_dp.u_csa_pow``
+     - ``COUNT`` 18, ``W`` 54, ``STAGES`` 2
+     - 3,738
+     - carry-save tree of the power squares
+
+The front-end pieces hold all of ``cuwb_fe`` but 411 cells, which are the
+input window, the AGC hold and the table delay line of ``cuwb_fe_nbi``.
+
+The combiner pieces hold 37,524 of the 89,411 cells of ``cuwb_seg_comb``.
+No piece holds the following:
+
+* the eight partial-product blocks (``cuwb_seg_comb_pp``, 32,522 cells).
+  They are combinational and have no clock port. In the datapath each one
+  has a whole cycle, from a register or the bank read data to the term
+  registers, while the port delays of the constraints would leave it about
+  a third of that.
+* the other three carry-save trees (``u_csa_re``, ``u_csa_im`` and
+  ``u_csa_nc``, 6,108 cells), because the configuration gives one set of
+  parameters per module name.
+* the cells of ``cuwb_seg_comb_dp`` itself (11,456), which are the operand
+  and term registers, the read of the strongest list, and the limb adders
+  and accumulators.
+* the cells of ``cuwb_seg_comb`` itself (1,558) and its CIR RAM wrapper
+  (243 cells and four register-file macros).
