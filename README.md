@@ -106,7 +106,7 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | 84 of 85 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
+| Top-level cases | 91 of 92 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
 | Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
 | Random soak | 974 of 976 random packets pass (seeds 25 to 1000), 300 of them with offsets up to 40 ppm and 381 with an action ahead of the checked packet, of which 45 were left out because the model found no result. `rand_857` and `rand_909` differ from the model in result registers and CIR words and are kept as the cases `rnd_857` and `rnd_909`. Every other packet is bit-exact against the model. No assertion failed and no watchdog timed out. With five more initial states (7201 to 7205), 25 of 25 initial-value runs pass | all pass | `make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376`, `make test-rand TB_RAND_FIRST=401 TB_RAND_COUNT=600`, `make test-xinit TB_XINIT_SEEDS="7201 7202 7203 7204 7205"` (**miss**) |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
@@ -124,7 +124,7 @@ does not fit a simulation run.
 | CIR taps against floating point | worst 4.71 sigma, rms 1.000 sigma over 900 packets at up to 40 ppm (model engine), and 4.01 sigma over 19 RTL packets at up to 40 ppm; bound 6 sigma | bound of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
 | Noise estimate on white noise | mean 0.7275 m against the expected 0.7216 m ± 0.0117, KS 0.0251, model engine | KS under 0.0617 | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | RTL at offsets | 30 packets at up to 40 ppm through the RTL, equal to the model in every result register and CIR word; 16 of 20 ranging packets within 0.3 ns, 10 of 10 early-energy packets flagged, `RES_FREQ` within 16 LSB in 30 of 30 | bit-exact | `make accuracy ACC_PPM_MAX=40 ACC_KINDS=ranging,early ACC_COUNTS=ranging=20,early=10` |
-| Coverage | lines 990 of 1,091 (90.74%), branches 1,328 of 1,344 (98.81%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 85 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 990 of 1,091 (90.74%), branches 1,329 of 1,344 (98.88%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 92 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the netlists of all eight units (1,086,894 cells, `cuwb_acq` from before its ratio tests became one submodule) wired by the RTL top level, not on a whole-block netlist; compile 109 s at 6.1 GB, run 84 s | every control output known after reset | `make gls-reset GLS_UNITS=1` |
@@ -364,9 +364,6 @@ failing.
 - `cuwb_acq_vangle` repeats the sequential angle CORDIC of
   `cuwb_fe_nbi_cordic` behind its own input scaling. One module should serve
   both.
-- The model still forms the power-ordered strongest-lag list of the peak
-  drain, which the RTL no longer has, and prints it in its trace. No check
-  reads it.
 - `scripts/mutants.py` now draws with simpler rules than the ones that drew
   the 30 rows of `dv/mutants.csv`, so a new draw from the same seed does not
   reproduce those rows. Later draws only add rows.
@@ -382,3 +379,10 @@ failing.
 - The acquisition unit testbench does not catch mutant m08 (the snapshot of
   the qualification sum taken in every cycle but the pass start), so its row
   runs the top-level case `los_l31_d4_seg1`, which does.
+- These features have no top-level test: the latch of `SYSTIME_HI` and the
+  wrap of the system time (2^25 cycles before bits 39:32 change), the
+  saturation of `CNT_FALSE_DET` and `CNT_SFD_TO` (65,535 events), the
+  saturation of the net slip (about 1.5 million cycles at 40 ppm) and the
+  wrap of the chip index at 2^24. The noise estimate on white noise is
+  measured on the model only. The verification chapter (Features at the top
+  level) maps every other feature to its cases.
