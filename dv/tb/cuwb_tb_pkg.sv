@@ -808,6 +808,7 @@ package cuwb_tb_pkg;
 
     task program_and_start(bit first = 0);
       logic [31:0] data;
+      bit window_err;
 
       foreach (tc.reg_addr[i]) apb.write(tc.reg_addr[i][11:0], tc.reg_data[i]);
       if (first && tc.first_packet == "rx_timeout") apb.write(REG_RX_TIMEOUT, tc.error_rx_timeout);
@@ -832,10 +833,19 @@ package cuwb_tb_pkg;
       sb.check("STATUS BUSY and PHASE after START", 32'h3, data & 32'hF);
       apb.read(REG_RES_FLAGS, data);
       sb.check("RES_FLAGS after START", 0, data);
-      apb.read(REG_CIR_WIN, data, 1);
-      sb.check("CIR window data while busy", 0, data);
-      sb.check("CIR window read while busy completes without wait state", 1, apb.last_waited);
-      if (apb.last_err) cov.flagged(4);
+      apb.transfer(1'b0, REG_CIR_WIN, 32'h0, data, window_err);
+
+      // A TLAST on one of the first beats can end the packet before this
+      // read, and then the window answers as for an idle block.
+      if (window_err || !sts_mon.tlast_taken) begin
+        sb.check_bit("pslverr on read of the CIR window while busy", 1'b1, window_err);
+        sb.check("CIR window data while busy", 0, data);
+        sb.check("CIR window read while busy completes without wait state", 1, apb.last_waited);
+      end else begin
+        apb.read(REG_STATUS, data);
+        sb.check("STATUS BUSY after an early TLAST and a window read without PSLVERR", 0, data[STATUS_BUSY]);
+      end
+      if (window_err) cov.flagged(4);
       cov.configuration(tc.programmed(REG_PRE_CFG, 32'h047F), tc.programmed(REG_SFD_CFG, 32'h0100_8008),
                         tc.programmed(REG_STS_CFG, 32'h2000_1000), tc.programmed(REG_STS_GAP, 0));
 
