@@ -93,7 +93,9 @@ from `make lint` to `make mutants` and prints the time of each step.
 
 The tools are Verilator 5.052 with `z3` for `randomize()`, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, `eqy`, the OpenROAD flow
-with the ASAP7 platform, g++ and Python 3 with NumPy.
+with the ASAP7 platform, Icarus Verilog for the gate-level reset check, g++
+and Python 3 with NumPy.
+
 ## Measured results
 
 Figures come from the RTL of this revision unless the row says otherwise.
@@ -106,7 +108,7 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | 91 of 92 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` fails as listed in the known issues | all pass | `make test-top` |
+| Top-level cases | 94 of 98 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` and three copies of directed cases with another case seed fail as listed in the known issues, with the RTL equal to the model in each | all pass | `make test-top` |
 | Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
 | Random soak | On the RTL before the fix of the qualification reference scaling in `cuwb_acq_qual`, 974 of 976 random packets passed (seeds 25 to 1000), 300 of them with offsets up to 40 ppm and 381 with an action ahead of the checked packet, of which 45 were left out because the model found no result. The two failures, `rand_857` and `rand_909`, differed from the model in result registers and CIR words and found that bug. After the fix both are kept as the passing cases `rnd_857` and `rnd_909`, and seeds 850 to 909 pass 60 of 60 (19 with an offset). Seeds 1001 to 1357, also before the fix, passed 356 of 357 in a run stopped at the merge. `rand_1335` failed because the testbench expected PSLVERR from a CIR window read made after an early TLAST had already ended the packet. That check now applies only while the block is busy, and the packet is kept as the passing case `rnd_1335`. No assertion failed and no watchdog timed out. With five more initial states (7201 to 7205), 25 of 25 initial-value runs passed before the fix | all pass | `make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376`, `make test-rand TB_RAND_FIRST=401 TB_RAND_COUNT=600`, `make test-rand TB_RAND_FIRST=850 TB_RAND_COUNT=60`, `make test-rand TB_RAND_FIRST=1001 TB_RAND_COUNT=600`, `make test-xinit TB_XINIT_SEEDS="7201 7202 7203 7204 7205"` |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
@@ -127,7 +129,7 @@ does not fit a simulation run.
 | Coverage | lines 990 of 1,091 (90.74%), branches 1,329 of 1,344 (98.88%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 92 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the whole-block netlist of `make synth` (1,090,762 cells); conversion 26 s at 0.9 GB, compile 48 s at 6.2 GB, run 37 s | every control output known after reset | `make gls-reset` |
+| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the whole-block netlist of `make synth` (1,090,762 cells) from the revision before the fix of `cuwb_acq_qual`, which changes only that submodule; conversion 26 s at 0.9 GB, compile 48 s at 6.2 GB, run 37 s | every control output known after reset | `make gls-reset` |
 | One top-level case on a netlist | passes, 1,063 of 1,063 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,851 cycles) on the same netlist; 1,468 s in all at 3.3 GB peak, of which the eight unit libraries took 1,206 s (`cuwb_acq` 425 s at 3.3 GB) and the run 246 s | passes | `make gls-top` |
 | CI time | on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, on a shared machine): lint and elab 31 s, test 1,764 s, coverage 341 s, formal 122 s, mutants 1,963 s, 4,222 s in all; the CI run of the previous submission printed coverage 116 s, formal 85 s and mutants 933 s within 1,694 s in all | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` steps |
 
