@@ -126,8 +126,8 @@ does not fit a simulation run.
 | Coverage | lines 990 of 1,091 (90.74%), branches 1,328 of 1,344 (98.81%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 85 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the whole-block netlist of `make synth` (1,090,762 cells); conversion 26 s at 0.9 GB, compile 48 s at 6.2 GB, run 37 s | every control output known after reset | `make gls-reset` |
-| One top-level case on a netlist | passes, 1,063 of 1,063 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,851 cycles) on the same netlist; 1,468 s in all at 3.3 GB peak, of which the eight unit libraries took 1,206 s (`cuwb_acq` 425 s at 3.3 GB) and the run 246 s | passes | `make gls-top` |
+| Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the whole-block netlist of `make synth` (1,090,762 cells); conversion 26 s at 0.9 GB, compile 48 s at 6.2 GB, run 37 s; a second run passed the same way | every control output known after reset | `make gls-reset` |
+| One top-level case on a netlist | passes, 1,063 of 1,063 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,851 cycles) on the same netlist; 1,468 s in all at 3.3 GB peak, of which the eight unit libraries took 1,206 s (`cuwb_acq` 425 s at 3.3 GB) and the run 246 s; figures of the first run, a confirming run was stopped to free memory | passes | `make gls-top` |
 | CI time | on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, on a shared machine): lint and elab 31 s, test 1,764 s, coverage 341 s, formal 122 s, mutants 1,963 s, 4,222 s in all; the CI run of the previous submission printed coverage 116 s, formal 85 s and mutants 933 s within 1,694 s in all | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` steps |
 
 Synthesis with the OpenROAD flow on ASAP7, each unit on its own at the
