@@ -126,12 +126,12 @@ does not fit a simulation run.
 | CIR taps against floating point | worst 4.71 sigma, rms 1.000 sigma over 900 packets at up to 40 ppm (model engine), and 4.01 sigma over 19 RTL packets at up to 40 ppm; bound 6 sigma | bound of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
 | Noise estimate on white noise | mean 0.7275 m against the expected 0.7216 m ± 0.0117, KS 0.0251, model engine | KS under 0.0617 | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | RTL at offsets | 30 packets at up to 40 ppm through the RTL, equal to the model in every result register and CIR word; 16 of 20 ranging packets within 0.3 ns, 10 of 10 early-energy packets flagged, `RES_FREQ` within 16 LSB in 30 of 30 | bit-exact | `make accuracy ACC_PPM_MAX=40 ACC_KINDS=ranging,early ACC_COUNTS=ranging=20,early=10` |
-| Coverage | lines 990 of 1,091 (90.74%), branches 1,329 of 1,344 (98.88%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 92 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 992 of 1,093 (90.76%), branches 1,327 of 1,342 (98.88%), no exclusion, 40 of 40 cover points hit, over the unit testbenches, 98 directed cases and 48 random packets | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 10 proved, 0 failed: polarity order (k-induction, depth 4), lane accumulator range (induction), return to idle for every unit and the packet controller; the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Reset from X, gate level | passes, 425 checks over 408 cycles: `o_sts_tready`, `o_pready`, `o_pslverr`, `o_irq` and `o_agc_hold` known after reset and 18 APB reads known and at their reset values, on the whole-block netlist of `make synth` (1,090,762 cells) from the revision before the fix of `cuwb_acq_qual`, which changes only that submodule; conversion 26 s at 0.9 GB, compile 48 s at 6.2 GB, run 37 s; a second run passed the same way | every control output known after reset | `make gls-reset` |
 | One top-level case on a netlist | passes, 1,063 of 1,063 result and CIR words equal to the model (`los_l31_d4_seg1`, seed 1, 22,851 cycles) on the same netlist; 1,468 s in all at 3.3 GB peak, of which the eight unit libraries took 1,206 s (`cuwb_acq` 425 s at 3.3 GB) and the run 246 s; figures of the first run, a confirming run was stopped to free memory | passes | `make gls-top` |
-| CI time | on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, on a shared machine): lint and elab 31 s, test 1,764 s, coverage 341 s, formal 122 s, mutants 1,963 s, 4,222 s in all; the CI run of the previous submission printed coverage 116 s, formal 85 s and mutants 933 s within 1,694 s in all | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` steps |
+| CI time | on 4 cores (`taskset -c 0-3`, clean clone, empty HOME, with layouts and synthesis running on the other four cores): lint and elab 17 s, test 676 s, coverage 105 s, formal 45 s, mutants 880 s, 1,723 s in all; the previous revision took 4,222 s on 2 cores | near 30 minutes on 8 cores, well inside 2 hours on 2 | `.ci/run` steps |
 
 `make synth` synthesizes the whole block at full size with the OpenROAD flow
 on ASAP7, from `syn/config.mk` and `syn/constraint.sdc`, and times the
@@ -412,9 +412,11 @@ failing.
   also rests on the random start value of that flop, which the case seed
   draws: in a replay on the model, 1,023 of 1,024 start values change the
   result.
-- `.ci/run` has not been timed on 8 cores of an idle machine. On 2 cores it
-  took 4,222 s, inside the two-hour limit, with the test step (1,764 s) and
-  the mutants (1,963 s) taking most of it.
+- `.ci/run` has not been timed on 8 cores of an idle machine, nor on 2 cores
+  on this revision. On 4 cores it took 1,723 s. On 2 cores the previous
+  revision took 4,222 s, inside the two-hour limit, with the test step
+  (1,764 s) and the mutants (1,963 s) taking most of it. This revision adds
+  13 directed cases to the test step.
 - The acquisition unit testbench does not catch mutant m08 (the snapshot of
   the qualification sum taken in every cycle but the pass start), so its row
   runs the top-level case `los_l31_d4_seg1`, which does.
