@@ -99,6 +99,10 @@ and Python 3 with NumPy.
 ## Measured results
 
 Figures come from the RTL of this revision unless the row says otherwise.
+The accuracy rows that ran packets through the RTL, and the soak rows marked
+so, ran before the fix of the qualification reference scaling in
+`cuwb_acq_qual`, which the model had always followed. The model-engine rows
+are unaffected by that fix.
 A run that did not meet its target is marked as a miss and is also in the
 known issues. "Model engine" means the transaction-level model alone, which
 is bit-exact with the RTL on every top-level case, used where the full count
@@ -143,7 +147,9 @@ under `SYN_WORK`) contains `cuwb_top`, which has no cells of its own, and one
 module per unit named `cuwb_<unit>$cuwb_top.u_<unit>`. The flow's default of
 keeping every module above 1,000 gates makes Yosys 0.69 crash in `opt_clean`,
 and a flat run of the block did not finish technology mapping in 1 h 53 min.
-On this revision `make synth` took 1 h 20 min on the shared machine. Yosys
+The figures below come from the revision just before the fix of
+`cuwb_acq_qual`, which changes only the scale search of that submodule. That
+run of `make synth` took 1 h 20 min on the shared machine. Yosys
 took 1 h 08 min at 3.4 GB peak, and timing took about 5 min per corner at
 4.3 GB.
 
@@ -193,11 +199,12 @@ A unit can also be synthesized alone (`make synth SYN_DESIGN=cuwb_<unit>`),
 flat and with its ports constrained like ports of the block. In these runs
 setup is the worst over register and output endpoints, and hold is given at
 register endpoints. Every unit shows about -22 ps (WC) and -66 ps (BC) of
-hold at its output ports, for the reason given above. Every unit was
-synthesized alone from the RTL of this revision. `cuwb_acq` was run before
-the unread strongest-lag list of its peak drain and an unused port were
-removed and its ratio checks were held in reset, which leaves its netlist
-unchanged because synthesis had already dropped that list.
+hold at its output ports, for the reason given above. These runs are of the
+previous revision. Of the RTL changes since, only the scale search of
+`cuwb_acq_qual` reaches a netlist. `cuwb_acq` was also run before the unread
+strongest-lag list of its peak drain and an unused port were removed and its
+ratio checks were held in reset, which leaves its netlist unchanged because
+synthesis had already dropped that list.
 
 | Unit | Cells | Area (um2) | Flops | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 |---|---|---|---|---|---|---|---|
