@@ -114,7 +114,7 @@ does not fit a simulation run.
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | Top-level cases | 94 of 98 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` and three copies of directed cases with another case seed fail as listed in the known issues, with the RTL equal to the model in each | all pass | `make test-top` |
 | Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
-| Random soak | On the RTL before the fix of the qualification reference scaling in `cuwb_acq_qual`, 974 of 976 random packets passed (seeds 25 to 1000), 300 of them with offsets up to 40 ppm and 381 with an action ahead of the checked packet, of which 45 were left out because the model found no result. The two failures, `rand_857` and `rand_909`, differed from the model in result registers and CIR words and found that bug. After the fix both are kept as the passing cases `rnd_857` and `rnd_909`, and seeds 850 to 909 pass 60 of 60 (19 with an offset). Seeds 1001 to 1357, also before the fix, passed 356 of 357 in a run stopped at the merge. `rand_1335` failed because the testbench expected PSLVERR from a CIR window read made after an early TLAST had already ended the packet. That check now applies only while the block is busy, and the packet is kept as the passing case `rnd_1335`. No assertion failed and no watchdog timed out. With five more initial states (7201 to 7205), 25 of 25 initial-value runs passed before the fix | all pass | `make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376`, `make test-rand TB_RAND_FIRST=401 TB_RAND_COUNT=600`, `make test-rand TB_RAND_FIRST=850 TB_RAND_COUNT=60`, `make test-rand TB_RAND_FIRST=1001 TB_RAND_COUNT=600`, `make test-xinit TB_XINIT_SEEDS="7201 7202 7203 7204 7205"` |
+| Random soak | On the RTL before the fix of the qualification reference scaling in `cuwb_acq_qual`, 974 of 976 random packets passed (seeds 25 to 1000), 300 of them with offsets up to 40 ppm and 381 with an action ahead of the checked packet, of which 45 were left out because the model found no result. The two failures, `rand_857` and `rand_909`, differed from the model in result registers and CIR words and found that bug. After the fix both are kept as the passing cases `rnd_857` and `rnd_909`, and seeds 850 to 909 pass 60 of 60 (19 with an offset) and seeds 1001 to 1246 pass 246 of 246 (a run stopped for time). Seeds 1001 to 1357, also before the fix, passed 356 of 357 in a run stopped at the merge. `rand_1335` failed because the testbench expected PSLVERR from a CIR window read made after an early TLAST had already ended the packet. That check now applies only while the block is busy, and the packet is kept as the passing case `rnd_1335`. No assertion failed and no watchdog timed out. With five more initial states (7201 to 7205), 25 of 25 initial-value runs passed before the fix | all pass | `make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376`, `make test-rand TB_RAND_FIRST=401 TB_RAND_COUNT=600`, `make test-rand TB_RAND_FIRST=850 TB_RAND_COUNT=60`, `make test-rand TB_RAND_FIRST=1001 TB_RAND_COUNT=600`, `make test-xinit TB_XINIT_SEEDS="7201 7202 7203 7204 7205"` |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
 | Accuracy CI subset | every packet's outcome through the RTL bit-exact with the model on the same input | all match | `make accuracy-ci` |
 | First-path error, window edges | 0.009 ns with the path on tap 0, 0.042 ns on tap 255 (`los_l31_d4_win_first`, `los_l31_d4_win_last`) | 0.3 ns | `make test-top` |
