@@ -240,7 +240,7 @@ the unit stays above 40,000 cells even at four lanes.
 Layout pieces
 -------------
 
-A unit that stays past 40,000 cells at its layout sizes, or that has none,
+A unit that is past 40,000 cells even at its layout sizes, if it has any,
 is laid out as pieces. A piece is one of its submodules, laid out as a top
 module of its own from the same ``syn/config.mk`` and
 ``syn/constraint.sdc``, with the parameters that its parent passes to it (at
