@@ -39,6 +39,11 @@ PNR_PIECES += cuwb_seg_comb_strong cuwb_seg_comb_cordic cuwb_seg_comb_rel cuwb_s
 PNR_PARAMS_cuwb_seg_comb_cordic = IN_W 56
 # the datapath has four adder trees, and this is the power tree, the largest
 PNR_PARAMS_cuwb_seg_comb_csa = COUNT 18 W 54 STAGES 2
+# the sts delay is six register-file macros with few cells, and at 40%
+# utilization the macro placer finds no tiling for them
+ifeq ($(DESIGN_NAME),cuwb_fe_delay)
+export CORE_UTILIZATION = 20
+endif
 
 ifeq ($(REDUCED_SIZES),1)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
