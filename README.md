@@ -222,19 +222,34 @@ Every unit meets setup at both corners when synthesized alone. The tightest
 are `cuwb_seg_comb` (5.4 ps, a term register of the combiner datapath) and
 `cuwb_acq` (75.6 ps, a split product of the candidate ratio test).
 
-Layout (`make pnr`) runs the stock flow on one unit at a time from
+Layout (`make pnr`) runs the stock flow on one unit or piece at a time from
 `syn/config.mk` and `syn/constraint.sdc`, and slack at each corner comes from
-the routed design with extracted parasitics.
+the routed design with extracted parasitics. The table is printed by
+`make pnr-report` over the runs of `make pnr PNR_UNITS=<unit or piece>`.
 
 | Unit | Cells after synthesis | Area (um2) | Util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
 | cuwb_sts_feed | 5,602 | 829 | 0.44 | 180.1 | 14.3 | 506.8 | 13.1 | 0 | 0 |
 | cuwb_sts_corr at LANES 4 | 27,797 | 3,681 | 0.42 | 435.4 | 46.4 | 943.4 | 12.2 | 0 | 0 |
+| cuwb_fp at SPAN 32 BINS 16 | 39,026 | 5,039 | 0.42 | 17.2 | 44.9 | 772.7 | 12.9 | 0 | 0 |
+| cuwb_acq_nco | 18,485 | 2,548 | 0.42 | 20.9 | 37.7 | 540.8 | 10.1 | 0 | 0 |
+| cuwb_acq_peak | 14,468 | 1,977 | 0.42 | 265.7 | 46.9 | 876.6 | 23.4 | 0 | 0 |
+| cuwb_acq_dot at COUNT 2 | 8,140 | 1,113 | 0.43 | 599.9 | 38.1 | 1,187.5 | 20.2 | 0 | 0 |
+| cuwb_acq_fold at BANKS 4 SYMBOL_MAX 16 | 8,426 | 1,199 | 0.43 | 303.8 | 32.9 | 863.6 | 17.6 | 0 | 0 |
+| cuwb_acq_qual | 6,255 | 918 | 0.42 | 697.1 | 12.2 | 1,079.9 | 10.6 | 0 | 0 |
+| cuwb_acq_corr at LANES 4 | 5,647 | 814 | 0.45 | 193.2 | 12.0 | 515.4 | 16.5 | 0 | 0 |
+| cuwb_acq_pow | 3,540 | 633 | 0.44 | 720.7 | 18.3 | 1,088.0 | 8.9 | 0 | 0 |
+| cuwb_acq_strong at COUNT 2 | 3,102 | 481 | 0.45 | 358.2 | 5.4 | 587.1 | 12.3 | 0 | 0 |
+| cuwb_acq_ctl | 1,597 | 289 | 0.49 | 662.0 | 5.5 | 728.5 | 11.7 | 0 | 0 |
+| sum of the nine pieces of cuwb_acq | 69,660 | 9,972 | | | | | | | |
+| cuwb_seg_comb_strong | 14,170 | 2,015 | 0.42 | 861.5 | 62.6 | 1,156.2 | 20.6 | 0 | 0 |
+| cuwb_fe_align | 1,602 | 274 | 0.47 | 990.3 | 4.3 | 1,211.2 | 11.8 | 0 | 0 |
+| cuwb_fe_blank_dc | 2,374 | 307 | 0.43 | 725.6 | **-0.8** | 1,229.0 | 10.6 | 0 | 0 |
 
-`cuwb_sts_feed` was laid out whole (`make pnr PNR_UNITS=cuwb_sts_feed`) and
-`cuwb_sts_corr` at its layout size (`make pnr PNR_UNITS=cuwb_sts_corr`), both
-on RTL that this revision leaves unchanged, with every net routed, no router
-DRC violation and positive slack at both corners.
+Every row has every net routed and no router DRC violation, and every row
+but `cuwb_fe_blank_dc` has positive slack at both corners. `cuwb_sts_feed` was laid out whole, and `cuwb_sts_corr` and
+`cuwb_fp` at their layout sizes, all three on RTL that this revision leaves
+unchanged (`cuwb_sts_feed` and `cuwb_sts_corr` on earlier revisions).
 `cuwb_csr` stopped in clock-tree synthesis in both attempts, and `cuwb_sfd`
 did not finish in two attempts (see the known issues).
 
@@ -242,8 +257,8 @@ Units past 40,000 cells are laid out at reduced sizes, which are parameters
 of each unit's top module set by `PNR_PARAMS_<unit>` in `syn/config.mk`.
 `make pnr` applies them, and `make synth SYN_DESIGN=<unit> SYN_REDUCED=1`
 synthesizes a unit at the same sizes. At the slow corner, before placement,
-with the size parameters (`cuwb_sts_corr` and `cuwb_fp` on the previous
-revision, whose RTL of those units is unchanged):
+with the size parameters (on the previous revision, whose RTL of these units
+differs only in the scale search of `cuwb_acq_qual`):
 
 | Unit | Layout sizes (full size) | Cells | Area (um2) | Flops | Worst setup slack (ps) |
 |---|---|---|---|---|---|
@@ -255,9 +270,22 @@ revision, whose RTL of those units is unchanged):
 because the rest of it is fixed-width arithmetic that no size reaches (the
 alias products and angles, the two ratio tests, the qualification, the power
 and the inner product). `cuwb_fe` and `cuwb_seg_comb` have no layout sizes
-for the same reason.
-`cuwb_fp` at its layout sizes was in the second iteration of detailed
-routing (about 8,300 violations open) when this revision landed.
+for the same reason. These three units are laid out as pieces instead, each
+piece one of their submodules with the parameters that its parent passes to
+it (`PNR_PIECES` in `syn/config.mk`, Layout pieces in `doc/architecture.rst`
+and `doc/units/acq.rst`). The pieces leave out the wires between them, so a
+path from one piece to another is timed only against the port delays of the
+constraints, and no layout contains one of these units whole.
+
+All nine pieces of `cuwb_acq` are laid out at the layout sizes of the unit,
+on the RTL of this revision, and only the five cells of `cuwb_acq` itself
+(the flop `pass_qual_r` and four gates) are in no layout. The tightest piece
+is `cuwb_acq_nco` (20.9 ps at WC, from the port `i_bin_step`, where the input
+delay of the constraints takes most of the cycle). Of the eleven pieces of
+`cuwb_fe` and `cuwb_seg_comb`, three were laid out on this revision.
+`cuwb_seg_comb_strong` and `cuwb_fe_align` meet every check, and
+`cuwb_fe_blank_dc` routes clean but misses hold by 0.8 ps at WC. The others
+are in the known issues.
 
 ## Known issues
 
@@ -383,13 +411,34 @@ failing.
 - The layout of `cuwb_csr` stops in clock-tree synthesis after two attempts:
   inputs captured straight into result flops need more hold buffers than the
   flow allows, and the worst hold slack left is -11.7 ps. `cuwb_sfd` did not
-  finish in two attempts. The second, on the previous revision, was stopped
+  finish in two attempts. The second, on an earlier revision, was stopped
   in detailed routing at 40% of its first iteration after 55 minutes (1,277
-  violations open, 9.7 GB) to free the machine. `cuwb_fp` at its layout
-  sizes has not finished its first attempt, `cuwb_acq` stays at 65,784 cells
-  at its layout sizes, and `cuwb_fe` and `cuwb_seg_comb` have no layout sizes.
-  Laying out their submodules one by one (`cuwb_fe_nbi_det` synthesizes alone
-  to 29,177 cells) has not been tried.
+  violations open, 9.7 GB) to free the machine.
+- `cuwb_fe` and `cuwb_seg_comb` are laid out only in part, on a first
+  attempt. `cuwb_fe_blank_dc` misses hold by 0.8 ps at WC after routing.
+  `cuwb_fe_nbi_det` (29,177 cells) was stopped in the second pass of
+  detailed routing with 3,789 violations open, and `cuwb_fe_nbi_cancel`
+  (22,787 cells) early in the same pass with 3,701, both to free memory and
+  lanes for other layouts. Both had positive setup and hold slack at the
+  global-route estimate. `cuwb_fe_delay` failed in floorplan because the
+  macro placer found no tiling for its six register-file macros at 40%
+  utilization. Its rerun at 20% (set in `syn/config.mk`) and the layouts of
+  `cuwb_fe_nco`, `cuwb_fe_derot`, `cuwb_seg_comb_rel` and `cuwb_seg_comb_csa`
+  were still running when this revision landed, and `cuwb_seg_comb_cordic`
+  has not been run. No piece holds 51,887 of the 89,411 cells of a
+  hierarchical synthesis of `cuwb_seg_comb`, because its eight
+  partial-product blocks have no clock port and the configuration takes one
+  set of parameters per module name (Layout pieces in `doc/architecture.rst`).
+- The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out
+  the wires between pieces and the cells of each unit's own module, so no
+  layout shows one of these units meeting timing whole. The whole-block
+  synthesis times the paths between units and pieces only before placement.
+- Release 1.0 is not declared. `make pnr` does not pass for `cuwb_csr`,
+  `cuwb_sfd` and most pieces of `cuwb_fe` and `cuwb_seg_comb`, the SFD
+  matches on noise after a false preamble detection in a fifth of the seeds
+  of that corner case (the three SFD timeout cases above), a few register
+  features have no top-level test (below), and use case 1 at 40 ppm misses
+  its target.
 - `make gls-top` runs one case, `los_l31_d4_seg1` with seed 1, and one
   fault has been planted at gate level: the D input of bit 3 of the
   first-path power register of `cuwb_csr` inverted in a copy of the netlist.
