@@ -244,6 +244,7 @@ the routed design with extracted parasitics. The table is printed by
 | sum of the nine pieces of cuwb_acq | 69,660 | 9,972 | | | | | | | |
 | cuwb_seg_comb_strong | 14,170 | 2,015 | 0.42 | 861.5 | 62.6 | 1,156.2 | 20.6 | 0 | 0 |
 | cuwb_fe_align | 1,602 | 274 | 0.47 | 990.3 | 4.3 | 1,211.2 | 11.8 | 0 | 0 |
+| cuwb_fe_nco | 2,977 | 374 | 0.42 | 995.8 | 9.9 | 1,221.5 | 19.9 | 0 | 0 |
 | cuwb_fe_blank_dc | 2,374 | 307 | 0.43 | 725.6 | **-0.8** | 1,229.0 | 10.6 | 0 | 0 |
 
 Every row has every net routed and no router DRC violation, and every row
@@ -282,8 +283,8 @@ on the RTL of this revision, and only the five cells of `cuwb_acq` itself
 (the flop `pass_qual_r` and four gates) are in no layout. The tightest piece
 is `cuwb_acq_nco` (20.9 ps at WC, from the port `i_bin_step`, where the input
 delay of the constraints takes most of the cycle). Of the eleven pieces of
-`cuwb_fe` and `cuwb_seg_comb`, three were laid out on this revision.
-`cuwb_seg_comb_strong` and `cuwb_fe_align` meet every check, and
+`cuwb_fe` and `cuwb_seg_comb`, four were laid out on this revision.
+`cuwb_seg_comb_strong`, `cuwb_fe_align` and `cuwb_fe_nco` meet every check, and
 `cuwb_fe_blank_dc` routes clean but misses hold by 0.8 ps at WC. The others
 are in the known issues.
 
@@ -422,10 +423,13 @@ failing.
   lanes for other layouts. Both had positive setup and hold slack at the
   global-route estimate. `cuwb_fe_delay` failed in floorplan because the
   macro placer found no tiling for its six register-file macros at 40%
-  utilization. Its rerun at 20% (set in `syn/config.mk`) and the layouts of
-  `cuwb_fe_nco`, `cuwb_fe_derot`, `cuwb_seg_comb_rel` and `cuwb_seg_comb_csa`
-  were still running when this revision landed, and `cuwb_seg_comb_cordic`
-  has not been run. No piece holds 51,887 of the 89,411 cells of a
+  utilization. At 20% (set in `syn/config.mk`) it fails hold in clock-tree
+  synthesis (-167.6 ps at the macro `wdata_in` pins, -87.9 ps after repair
+  stopped at the buffer limit), because its input ports drive the macro
+  pins directly, as in `cuwb_csr`. Registering the write port would fix it
+  and is not done. The layouts of `cuwb_fe_derot`, `cuwb_seg_comb_rel`,
+  `cuwb_seg_comb_csa` and `cuwb_seg_comb_cordic` had not finished when this
+  revision landed. No piece holds 51,887 of the 89,411 cells of a
   hierarchical synthesis of `cuwb_seg_comb`, because its eight
   partial-product blocks have no clock port and the configuration takes one
   set of parameters per module name (Layout pieces in `doc/architecture.rst`).
@@ -433,6 +437,14 @@ failing.
   the wires between pieces and the cells of each unit's own module, so no
   layout shows one of these units meeting timing whole. The whole-block
   synthesis times the paths between units and pieces only before placement.
+- The layout checks may not see the port clock latency of
+  `syn/constraint.sdc`. From clock-tree synthesis on, the flow propagates
+  the clocks, and `syn/pnr_check.tcl` reads the constraints the flow writes
+  (`6_final.sdc`), which appear to time the ports without the 60/140 ps
+  latency of the virtual port clock. Re-timed against
+  `syn/constraint.sdc`, `cuwb_fe_align` and `cuwb_seg_comb_strong` stay
+  clean and `cuwb_fe_blank_dc` also misses BC hold by 0.9 ps at
+  `o_s0_im[10]`. The other rows have not been re-timed this way.
 - Release 1.0 is not declared. `make pnr` does not pass for `cuwb_csr`,
   `cuwb_sfd` and most pieces of `cuwb_fe` and `cuwb_seg_comb`, the SFD
   matches on noise after a false preamble detection in a fifth of the seeds
