@@ -452,6 +452,10 @@ two wait states.
      - NBI_CFG
      - RW
      - 0 NBI_EN (reset 1), 15:8 NBI_THR (reset 96), 18:16 NBI_MU (reset 1)
+   * - 0x078
+     - FP_EDGE
+     - RW
+     - 9:0 EDGE_CURV (reset 223)
    * - 0x080 to 0x09C
      - PRE_CODE0 to 7
      - RW

@@ -185,6 +185,12 @@
 #define CUWB_NBI_CFG_NBI_MU_SHIFT           16u
 #define CUWB_NBI_CFG_NBI_MU_MASK            0x00070000u
 
+/* FP_EDGE */
+#define CUWB_FP_EDGE_OFFSET                 0x078u
+#define CUWB_FP_EDGE_RESET                  0x000000DFu
+#define CUWB_FP_EDGE_EDGE_CURV_SHIFT        0u
+#define CUWB_FP_EDGE_EDGE_CURV_MASK         0x000003FFu
+
 /* ternary tables, element 16*w + j at bits 2j+1:2j of word w */
 #define CUWB_PRE_CODE0_OFFSET               0x080u
 #define CUWB_PRE_CODE1_OFFSET               0x084u

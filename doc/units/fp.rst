@@ -245,8 +245,8 @@ it places more first paths within 0.3 ns than a fit on linear powers (see the
 default study in the accuracy runs document).
 
 #. ``La = LG(a)``, ``Lb = LG(b)`` and ``Lc = LG(c)``. At the first tap of
-   the span (``j = 0``) ``La = 2*Lb - Lc - 223`` instead, and at the last
-   tap (``j = SL - 1``) ``Lc = 2*Lb - La - 223``. These values are signed
+   the span (``j = 0``) ``La = 2*Lb - Lc - EDGE_CURV`` instead, and at the
+   last tap (``j = SL - 1``) ``Lc = 2*Lb - La - EDGE_CURV``. These values are signed
    and can be negative.
 #. If ``La > Lb`` or ``Lc > Lb``, ``q = 32``.
 #. Otherwise ``den = 2*Lb - La - Lc`` and ``mag = |Lc - La|``, so that
@@ -258,10 +258,12 @@ default study in the accuracy runs document).
 a pair lets a run start at ``j`` behind a larger tap.
 
 At an edge tap of the span one neighbour is missing, and the parabola is
-given the curvature of the pulse instead, so that ``den = 223`` there. The
-constant is ``2*Lb - La - Lc`` for a path exactly on a tap, computed from the
-raised-cosine pulse of roll-off 0.8 at two taps per chip (the pulse of the
-accuracy runs document) and rounded. On that pulse the edge estimate is
+given the curvature of the pulse instead (``EDGE_CURV`` of ``FP_EDGE``), so
+that ``den = EDGE_CURV`` there. The curvature is ``2*Lb - La - Lc`` for a
+path exactly on a tap, in the units of ``LG``. Its reset value of 223 is
+computed from the raised-cosine pulse of roll-off 0.8 at two taps per chip
+(the pulse of the accuracy runs document) and rounded. Firmware sets it for
+another transmit pulse from the same formula. On the default pulse the edge estimate is
 within 0.01 tap of the true position for a path up to half a tap inside the
 window. A path ahead of tap 0 yields ``pos = 0``, and a path beyond the last
 tap yields at most half a tap beyond it. In the STS pass ``SL`` is 256, so

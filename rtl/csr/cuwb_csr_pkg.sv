@@ -29,6 +29,7 @@ package cuwb_csr_pkg;
   localparam addr_t ADDR_FP_CONS = 12'h068;
   localparam addr_t ADDR_RX_TIMEOUT = 12'h06C;
   localparam addr_t ADDR_NBI_CFG = 12'h070;
+  localparam addr_t ADDR_FP_EDGE = 12'h078;
   localparam addr_t ADDR_PRE_CODE0 = 12'h080;
   localparam addr_t ADDR_SFD_PAT0 = 12'h0A0;
   localparam addr_t ADDR_RES_FLAGS = 12'h100;
@@ -104,6 +105,7 @@ package cuwb_csr_pkg;
       run_len: 3'd1,
       cons_taps: 8'd8,
       cons_pow: 8'h40,
+      edge_curv: 10'd223,
       rx_timeout: '0
   };
 

@@ -145,6 +145,7 @@ module cuwb_csr_regs
         prog_word[23:16] = c.rel_frac;
       end
       ADDR_RX_TIMEOUT: prog_word[23:0] = c.rx_timeout;
+      ADDR_FP_EDGE: prog_word[EDGE_CURV_W-1:0] = c.edge_curv;
       ADDR_NBI_CFG: begin
         prog_word[0]            = c.nbi_en;
         prog_word[8+:NBI_THR_W] = c.nbi_thr;
@@ -162,6 +163,7 @@ module cuwb_csr_regs
 
   function automatic logic is_prog(input addr_t a);
     is_prog = (a >= ADDR_PRE_CFG && a <= ADDR_NBI_CFG)
+        || a == ADDR_FP_EDGE
         || a[11:5] == ADDR_PRE_CODE0[11:5]
         || a[11:4] == ADDR_SFD_PAT0[11:4];
   endfunction
@@ -370,6 +372,7 @@ module cuwb_csr_regs
               prog_nxt.rel_frac  = write_word[23:16];
             end
             ADDR_RX_TIMEOUT: prog_nxt.rx_timeout = write_word[23:0];
+            ADDR_FP_EDGE:    prog_nxt.edge_curv = write_word[EDGE_CURV_W-1:0];
             ADDR_NBI_CFG: begin
               prog_nxt.nbi_en  = write_word[0];
               prog_nxt.nbi_thr = write_word[8+:NBI_THR_W];

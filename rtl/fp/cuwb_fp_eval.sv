@@ -79,7 +79,6 @@ module cuwb_fp_eval
 
   localparam int QUALITY_SCALE = 771;
   localparam int HALF_TAP = 32;
-  localparam int LOBE_DEN = 223;
 
   state_e                                 state_r;
   state_e                                 state_nxt;
@@ -133,6 +132,7 @@ module cuwb_fp_eval
   logic        [    LG_W-1:0]             mid_lg_r;
   logic        [    LG_W-1:0]             right_lg_r;
   logic signed [      LG_W:0]             near_r;
+  logic signed [      LG_W:0]             curvature;
   logic signed [    LG_W+1:0]             outer_sum_r;
   logic signed [    LG_W+1:0]             slope_r;
   logic                                   clamp_r;
@@ -181,6 +181,7 @@ module cuwb_fp_eval
   logic        [   IDX_W-1:0]             enc_index;
 
   assign no_fp = peak_below_r || !found_r;
+  assign curvature = $signed((LG_W + 1)'(i_cfg.edge_curv));
   assign step  = clamp_r ? SUBTAP_W'(HALF_TAP) : SUBTAP_W'(div_quo);
 
   // sequence
@@ -365,13 +366,13 @@ module cuwb_fp_eval
       // an edge tap takes the curvature of the pulse for its missing neighbour
       ST_SUMS: begin
         if (first_r) begin
-          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
-          slope_r     <= $signed({near_r, 1'b0}) + (LG_W + 2)'(LOBE_DEN);
-          clamp_r     <= near_r < -(LG_W + 1)'(LOBE_DEN) || near_r > 0;
+          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(curvature);
+          slope_r     <= $signed({near_r, 1'b0}) + (LG_W + 2)'(curvature);
+          clamp_r     <= near_r < -curvature || near_r > 0;
         end else if (last_r) begin
-          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
-          slope_r     <= $signed({near_r, 1'b0}) - (LG_W + 2)'(LOBE_DEN);
-          clamp_r     <= near_r < 0 || near_r > (LG_W + 1)'(LOBE_DEN);
+          outer_sum_r <= $signed({1'b0, mid_lg_r, 1'b0}) - (LG_W + 2)'(curvature);
+          slope_r     <= $signed({near_r, 1'b0}) - (LG_W + 2)'(curvature);
+          clamp_r     <= near_r < 0 || near_r > curvature;
         end else begin
           outer_sum_r <= (LG_W + 2)'(left_lg_r) + (LG_W + 2)'(right_lg_r);
           slope_r     <= $signed({2'b0, right_lg_r}) - $signed({2'b0, left_lg_r});

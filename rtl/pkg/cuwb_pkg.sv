@@ -52,6 +52,7 @@ package cuwb_pkg;
   localparam int OFS_W = 20;
   localparam int NTAP = 256;
   localparam int TAP_W = 8;
+  localparam int EDGE_CURV_W = 10;
   localparam int ACC_W = 24;
   localparam int PULSE_SPACING = 8;
   localparam int STS_LANES = 32;
@@ -160,6 +161,7 @@ package cuwb_pkg;
     logic [2:0] run_len;
     logic [7:0] cons_taps;
     logic [7:0] cons_pow;
+    logic [EDGE_CURV_W-1:0] edge_curv;
 
     logic [23:0] rx_timeout;
   } cfg_t;
