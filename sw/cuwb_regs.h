@@ -185,7 +185,7 @@
 #define CUWB_NBI_CFG_NBI_MU_SHIFT           16u
 #define CUWB_NBI_CFG_NBI_MU_MASK            0x00070000u
 
-/* FP_EDGE */
+/* pulse curvature at the window edges */
 #define CUWB_FP_EDGE_OFFSET                 0x078u
 #define CUWB_FP_EDGE_RESET                  0x000000DFu
 #define CUWB_FP_EDGE_EDGE_CURV_SHIFT        0u
