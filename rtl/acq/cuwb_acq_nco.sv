@@ -54,8 +54,31 @@ module cuwb_acq_nco
   localparam int REM_W = LD_W + 1;
   localparam int Q_UPDATES = 63;
   localparam int Q_COUNT_W = 6;
-  localparam int GEAR_W = 4;
   localparam int Q_FREEZE = 12;
+
+  // loop gears, as right shifts of the frequency step, and the update counts
+  // at which the first two end
+  localparam int GEAR_W = 3;
+  localparam int GEAR_FIRST_SHIFT = 3;
+  localparam int GEAR_SECOND_SHIFT = 4;
+  localparam int GEAR_LAST_SHIFT = 5;
+  localparam int GEAR_FIRST_UPDATES = 4;
+  localparam int GEAR_SECOND_UPDATES = 12;
+  localparam int UPDATES_W = 4;
+
+  // blocks folded in a bin, counted from one
+  localparam int DWELL_W = 2;
+  localparam int DWELL_FIRST = 1;
+  localparam int DWELL_SWITCH = 2;
+  localparam int DWELL_MAX = 3;
+
+  // boundaries after the confirmation, counted from zero: the alias symbols
+  // stop at the second D boundary and the estimate goes out at the second K
+  // boundary
+  localparam int EST_W = 2;
+  localparam int EST_D_STOP = 1;
+  localparam int EST_D_MAX = 2;
+  localparam int EST_K_SEND = 1;
 
   localparam int PHASE_SHIFT = 7;
 
@@ -151,8 +174,8 @@ module cuwb_acq_nco
 
   // estimate after confirmation
   logic est_armed_r;
-  logic [1:0] est_k_r;
-  logic [1:0] est_d_r;
+  logic [EST_W-1:0] est_k_r;
+  logic [EST_W-1:0] est_d_r;
   logic est_ready_r;
   logic signed [NCO_W-1:0] est_inc_r;
   logic signed [NCO_W-1:0] conf_inc_r;
@@ -170,7 +193,7 @@ module cuwb_acq_nco
 
   // sweep, loop and command state
   logic [BIN_COUNT_W-1:0] bin_r;
-  logic [1:0] dwell_r;
+  logic [DWELL_W-1:0] dwell_r;
   logic signed [NCO_W-1:0] up_inc_r;
   logic signed [NCO_W-1:0] down_inc_r;
   logic signed [NCO_W-1:0] up_next_r;
@@ -184,11 +207,11 @@ module cuwb_acq_nco
   logic loop_wait_r;
   logic loop_pend_r;
   logic [Q_COUNT_W-1:0] q_count_r;
-  logic [GEAR_W-1:0] updates_r;
+  logic [UPDATES_W-1:0] updates_r;
   logic signed [NCO_W-1:0] loop_inc_r;
   logic signed [NCO_W-1:0] loop_phase_r;
   logic signed [ANGLE_W-1:0] err_r;
-  logic [2:0] gear_r;
+  logic [GEAR_W-1:0] gear;
 
   logic mul_start;
   logic signed [TURN_W-1:0] mul_a;
@@ -209,7 +232,7 @@ module cuwb_acq_nco
   logic dot_loop_r;
 
   assign timeout = i_sfd_evt.timeout && !i_searching;
-  assign y_stop = d_hit && est_armed_r && (est_d_r == 2'd1);
+  assign y_stop = d_hit && est_armed_r && (est_d_r == EST_W'(EST_D_STOP));
   assign pass_loop = i_pass_done && i_pass_qual && ref_valid_r;
 
   // turn of the estimate from the despread symbols
@@ -248,7 +271,7 @@ module cuwb_acq_nco
       .o_prod (prod)
   );
 
-  assign conv = NCO_W'(((prod >>> (6'(RCP_W) + 6'(gear_r))) + PROD_W'(1)) >>> 1);
+  assign conv = NCO_W'(((prod >>> (6'(RCP_W) + 6'(gear))) + PROD_W'(1)) >>> 1);
 
   // estimate sequence
   always_ff @(posedge i_clk) begin
@@ -279,7 +302,7 @@ module cuwb_acq_nco
       if (te_wait_r && i_dot_done) begin
         te_wait_r <= 1'b0;
       end
-      if (d_hit && est_armed_r && est_d_r != 2'd2) begin
+      if (d_hit && est_armed_r && est_d_r != EST_W'(EST_D_MAX)) begin
         est_d_r <= est_d_r + 1'b1;
       end
       if (y_stop) begin
@@ -293,7 +316,7 @@ module cuwb_acq_nco
       end
       if (k_hit && est_armed_r && !i_searching) begin
         est_k_r <= est_k_r + 1'b1;
-        if (est_k_r == 2'd1) begin
+        if (est_k_r == EST_W'(EST_K_SEND)) begin
           est_armed_r <= 1'b0;
         end
       end
@@ -317,7 +340,7 @@ module cuwb_acq_nco
 
   // carrier loop
   assign o_ref_load = i_pass_done && i_pass_qual && loop_armed_r && !ref_valid_r;
-  assign o_q_add = pass_loop && (updates_r == GEAR_W'(Q_FREEZE)) &&
+  assign o_q_add = pass_loop && (updates_r == UPDATES_W'(Q_FREEZE)) &&
       (q_count_r != Q_COUNT_W'(Q_UPDATES));
   assign o_dot_start = i_pass_done && !i_dot_busy;
   assign o_use_ref = ref_valid_r;
@@ -356,11 +379,12 @@ module cuwb_acq_nco
       end
       if (mul_done && mul_for_loop_r) begin
         loop_pend_r <= 1'b1;
-        if (updates_r != GEAR_W'(12)) begin
+        if (updates_r != UPDATES_W'(GEAR_SECOND_UPDATES)) begin
           updates_r <= updates_r + 1'b1;
         end
       end
-      if (k_hit && !i_searching && !(est_armed_r && est_k_r == 2'd1) && loop_pend_r) begin
+      if (k_hit && !i_searching && !(est_armed_r && est_k_r == EST_W'(EST_K_SEND)) &&
+          loop_pend_r) begin
         loop_pend_r <= 1'b0;
       end
     end
@@ -368,13 +392,13 @@ module cuwb_acq_nco
 
   always_comb begin
     if (!mul_for_loop_r) begin
-      gear_r = '0;
-    end else if (updates_r < GEAR_W'(4)) begin
-      gear_r = 3'd3;
-    end else if (updates_r < GEAR_W'(12)) begin
-      gear_r = 3'd4;
+      gear = '0;
+    end else if (updates_r < UPDATES_W'(GEAR_FIRST_UPDATES)) begin
+      gear = GEAR_W'(GEAR_FIRST_SHIFT);
+    end else if (updates_r < UPDATES_W'(GEAR_SECOND_UPDATES)) begin
+      gear = GEAR_W'(GEAR_SECOND_SHIFT);
     end else begin
-      gear_r = 3'd5;
+      gear = GEAR_W'(GEAR_LAST_SHIFT);
     end
   end
 
@@ -394,7 +418,7 @@ module cuwb_acq_nco
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || kill) begin
       bin_r <= '0;
-      dwell_r <= 2'd1;
+      dwell_r <= DWELL_W'(DWELL_FIRST);
       restart_r <= 1'b0;
       close_r <= 1'b0;
       cmd_valid_r <= 1'b0;
@@ -414,10 +438,11 @@ module cuwb_acq_nco
         cmd_inc_r <= i_nco_start;
       end else if (k_hit && (i_searching || timeout)) begin
         close_r <= 1'b0;
-        if (restart_r || timeout || (i_bin_count != '0 && dwell_r >= 2'd2 && !i_cand)) begin
+        if (restart_r || timeout ||
+            (i_bin_count != '0 && dwell_r >= DWELL_W'(DWELL_SWITCH) && !i_cand)) begin
           restart_r <= 1'b0;
           close_r <= 1'b1;
-          dwell_r <= 2'd1;
+          dwell_r <= DWELL_W'(DWELL_FIRST);
           cmd_valid_r <= !stop;
           if (restart_r || timeout || bin_r == i_bin_count) begin
             bin_r <= '0;
@@ -426,12 +451,12 @@ module cuwb_acq_nco
             bin_r <= bin_r + 1'b1;
             cmd_inc_r <= bin_r[0] ? down_next_r : up_next_r;
           end
-        end else if (dwell_r != 2'd3) begin
+        end else if (dwell_r != DWELL_W'(DWELL_MAX)) begin
           dwell_r <= dwell_r + 1'b1;
         end
       end else if (k_hit && !i_searching) begin
         close_r <= 1'b0;
-        if (est_armed_r && est_k_r == 2'd1) begin
+        if (est_armed_r && est_k_r == EST_W'(EST_K_SEND)) begin
           cmd_valid_r <= est_ready_r && !stop;
           cmd_est_r <= est_ready_r;
           cmd_inc_r <= est_inc_r;
@@ -497,7 +522,7 @@ module cuwb_acq_nco
   assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) match_seen_r |-> !o_nco.valid);
   a_estimate_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || kill)
-      k_hit && !i_searching && est_armed_r && est_k_r == 2'd1 |-> est_ready_r);
+      k_hit && !i_searching && est_armed_r && est_k_r == EST_W'(EST_K_SEND) |-> est_ready_r);
   a_loop_mul_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || kill) mul_start |-> !mul_busy);
   a_alias_idle_at_stop :
