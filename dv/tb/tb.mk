@@ -145,21 +145,27 @@ $(TB_RUN)/regs_check/result: $(TB_RUN)/$(TB_REGS_CASE)/result
 	cat $@; \
 	grep -m 12 '^MISMATCH' $(TB_RUN)/regs_check/check.log || true
 
+# Counts the results of a run. A failure listed in the known issues is
+# counted apart, and the recipe fails on any other failure or when nothing
+# passed.
+# $(call TB_COUNT,run folder,names,known failures)
+TB_COUNT = passed=0; failed=0; known=0; \
+  for name in $(2); do \
+    if grep -q '^PASS' $(1)/$$name/result 2>/dev/null; then passed=$$((passed + 1)); \
+    elif echo " $(3) " | grep -q " $$name "; then known=$$((known + 1)); \
+      echo "known issue: $$name fails as listed in README.md"; \
+    else failed=$$((failed + 1)); echo "failed: $$name"; fi; \
+  done; \
+  [ $$known -eq 0 ] || echo "$$known listed in the known issues"; \
+  echo "$$passed passed, $$failed failed"; \
+  [ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
 # A failed build still runs the cases, which then fail one by one.
 test-top:
 	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk tb-build || true
 	@rm -rf $(TB_RUN)
 	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) $(TB_RESULTS) $(TB_RUN)/regs_check/result || true
-	@passed=0; failed=0; known=0; \
-	for name in $(TB_CHECKS); do \
-	  if grep -q '^PASS' $(TB_RUN)/$$name/result 2>/dev/null; then passed=$$((passed + 1)); \
-	  elif echo " $(TB_KNOWN) " | grep -q " $$name "; then known=$$((known + 1)); \
-	    echo "known issue: $$name fails as listed in README.md"; \
-	  else failed=$$((failed + 1)); fi; \
-	done; \
-	[ $$known -eq 0 ] || echo "$$known listed in the known issues"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+	@$(call TB_COUNT,$(TB_RUN),$(TB_CHECKS),$(TB_KNOWN))
 
 # random packets alone, outside CI
 # (make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376)
@@ -170,16 +176,13 @@ test-rand:
 	@rm -rf $(TB_SOAK)
 	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) TB_RUN=$(TB_SOAK) \
 	  $(addprefix $(TB_SOAK)/,$(addsuffix /result,$(TB_RAND_NAMES))) || true
-	@passed=0; failed=0; offset=0; \
+	@offset=0; \
 	for name in $(TB_RAND_NAMES); do \
-	  if grep -q '^PASS' $(TB_SOAK)/$$name/result 2>/dev/null; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "failed: $$name"; fi; \
 	  awk '$$1 == "ppm" && $$2 != 0 { found = 1 } END { exit !found }' $(TB_SOAK)/$$name/case.txt 2>/dev/null \
 	    && offset=$$((offset + 1)); \
 	done; \
 	echo "seeds $(TB_RAND_FIRST) to $(lastword $(TB_RAND_SEEDS)), $$offset with an offset"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+	$(call TB_COUNT,$(TB_SOAK),$(TB_RAND_NAMES),)
 
 # initial-value runs
 # The stimulus does not depend on the Verilator seed, so a result that changes
