@@ -122,20 +122,17 @@ module cuwb_acq_qual
     end
   end
 
-  // the shift is taken into a signed variable and compared with signed
-  // constants, because an unsized '1 makes the compare unsigned and the shift
-  // logical, and then no negative component fits
-  function automatic logic fits_ref(input logic signed [SUM_W-1:0] value, input int shift);
-    logic signed [SUM_W-1:0] top;
-    top = value >>> (REF_W - 1 + shift);
-    return top == 0 || top == -1;
-  endfunction
-
   // smallest shift that fits the reference into 12 bits
+  logic signed [FITS_W-1:0] snap_re;
+  logic signed [FITS_W-1:0] snap_im;
+
+  assign snap_re = FITS_W'($signed(snap_r.re));
+  assign snap_im = FITS_W'($signed(snap_r.im));
+
   always_ff @(posedge i_clk) begin
     scale_r <= 4'(SCALE_MAX);
     for (int r = SCALE_MAX - 1; r >= 0; r--) begin
-      if (fits_ref(snap_r.re, r) && fits_ref(snap_r.im, r)) begin
+      if (fits_signed(snap_re, REF_W + r) && fits_signed(snap_im, REF_W + r)) begin
         scale_r <= 4'(r);
       end
     end

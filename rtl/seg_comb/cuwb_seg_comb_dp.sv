@@ -495,19 +495,10 @@ module cuwb_seg_comb_dp
   a_energies_ready :
   assert property (p_energies_ready);
 
-  // the top bits are taken into a signed variable and compared with signed
-  // constants, because an unsized '1 makes the compare unsigned and the shift
-  // logical
-  function automatic logic coh_fits(input logic [TERM_W-1:0] value);
-    logic signed [TERM_W-1:0] top;
-    top = $signed(value) >>> (ROT_SHIFT + COH_W - 1);
-    return top == 0 || top == -1;
-  endfunction
-
   logic coh_re_fits;
   logic coh_im_fits;
-  assign coh_re_fits = coh_fits(total_re);
-  assign coh_im_fits = coh_fits(total_im);
+  assign coh_re_fits = fits_signed($signed(total_re), ROT_SHIFT + COH_W);
+  assign coh_im_fits = fits_signed($signed(total_im), ROT_SHIFT + COH_W);
 
   property p_coh_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n)
