@@ -4,6 +4,7 @@ module cuwb_acq_ctl
     localparam int CHIP_POS_W = LAG_W,
     localparam int ENTRY_W = LAG_W + 1,
     localparam int SYM_WAIT = 64,
+    localparam int PASS_SYMBOL = 1,
     localparam int PORTS = 4
 ) (
     input logic i_clk,
@@ -73,7 +74,7 @@ module cuwb_acq_ctl
   smp_cplx_t in_s1_r;
 
   logic [CHIP_POS_W-1:0] chip_r, chip_nxt;
-  logic [2:0] sym_r, sym_nxt;
+  logic [BLOCK_SYM_W-1:0] sym_r, sym_nxt;
   logic par_r, par_nxt;
   logic [SIDX_W-1:0] base_r, base_nxt;
   logic [SIDX_W-1:0] prev_base_r, prev_base_nxt;
@@ -161,10 +162,10 @@ module cuwb_acq_ctl
   // position of the chip in the block
   always_comb begin
     logic [CHIP_POS_W-1:0] chip_one;
-    logic [2:0] sym_one;
+    logic [BLOCK_SYM_W-1:0] sym_one;
     logic wrap_one;
     logic [CHIP_POS_W-1:0] chip_two;
-    logic [2:0] sym_two;
+    logic [BLOCK_SYM_W-1:0] sym_two;
     logic wrap_two;
 
     chip_one = chip_r + 1'b1;
@@ -173,7 +174,7 @@ module cuwb_acq_ctl
     if (chip_one == sym_chips_r) begin
       chip_one = '0;
       sym_one  = sym_r + 1'b1;
-      wrap_one = (sym_r == 3'd7);
+      wrap_one = (sym_r == BLOCK_SYM_W'(BLOCK_SYMBOLS - 1));
     end
 
     chip_two = chip_one + 1'b1;
@@ -182,7 +183,7 @@ module cuwb_acq_ctl
     if (chip_two == sym_chips_r) begin
       chip_two = '0;
       sym_two  = sym_one + 1'b1;
-      wrap_two = (sym_one == 3'd7);
+      wrap_two = (sym_one == BLOCK_SYM_W'(BLOCK_SYMBOLS - 1));
     end
 
     chip_nxt = chip_r;
@@ -230,7 +231,8 @@ module cuwb_acq_ctl
 
       // pass of the previous block once its last symbol is despread
       if (have_prev_nxt && !trig_done_nxt && !match_seen_r && !i_sfd_evt.match &&
-          (sym_nxt >= 3'd2 || (sym_nxt == 3'd1 && chip_nxt >= CHIP_POS_W'(SYM_WAIT)))) begin
+          (sym_nxt > BLOCK_SYM_W'(PASS_SYMBOL) ||
+           (sym_nxt == BLOCK_SYM_W'(PASS_SYMBOL) && chip_nxt >= CHIP_POS_W'(SYM_WAIT)))) begin
         pass_trig = 1'b1;
         trig_done_nxt = 1'b1;
       end

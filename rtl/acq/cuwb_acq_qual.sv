@@ -87,7 +87,7 @@ module cuwb_acq_qual
     if (!i_rst_n || i_kill || i_confirm) begin
       count_r <= '0;
     end else begin
-      if (sym_valid_r && count_r[sym_par_r] != 4'd15) begin
+      if (sym_valid_r && count_r[sym_par_r] != '1) begin
         count_r[sym_par_r] <= count_r[sym_par_r] + 1'b1;
       end
       if (i_blk_start) begin
@@ -116,7 +116,7 @@ module cuwb_acq_qual
 
   always_ff @(posedge i_clk) begin
     if (i_pass_start) begin
-      take_r   <= i_pass_en && (count_r[i_pass_par] == 4'd8);
+      take_r   <= i_pass_en && (count_r[i_pass_par] == 4'(BLOCK_SYMBOLS));
       is_ref_r <= !ref_valid_r;
       snap_r   <= sum_r[i_pass_par];
     end

@@ -34,6 +34,8 @@ package cuwb_pkg;
   localparam int ACQ_LANES = 64;
   localparam int ACQ_STRONG = 8;
   localparam int BIN_COUNT_W = 4;
+  localparam int BLOCK_SYMBOLS = 8;
+  localparam int BLOCK_SYM_W = $clog2(BLOCK_SYMBOLS);
 
   // sfd and preamble cir
   localparam int SYMV_W = 17;
