@@ -710,7 +710,8 @@ chapter, Layout pieces).
      - ``u_nco``
      - none
      - frequency sweep, estimate and carrier loop, with the alias check
-       (``cuwb_acq_alias``) and its two angle CORDICs
+       (``cuwb_acq_alias``), its two sums of conjugate products
+       (``cuwb_acq_conj_sum``) and its two angle CORDICs
    * - ``cuwb_acq_peak``
      - ``u_peak``
      - none

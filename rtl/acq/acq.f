@@ -11,6 +11,7 @@ rtl/acq/cuwb_acq_vangle.sv
 rtl/acq/cuwb_acq_mul.sv
 rtl/acq/cuwb_acq_dot.sv
 rtl/acq/cuwb_acq_strong.sv
+rtl/acq/cuwb_acq_conj_sum.sv
 rtl/acq/cuwb_acq_alias.sv
 rtl/acq/cuwb_acq_nco.sv
 rtl/acq/cuwb_acq.sv

@@ -23,7 +23,6 @@ module cuwb_acq_alias
 
   localparam int SYM_SCALED_W = 12;
   localparam int SYM_SHIFT_W = 4;
-  localparam int SYM_PROD_W = 2 * SYM_SCALED_W;
   localparam int Y_W = 30;
   localparam int Y_COUNT_W = 2;
   localparam int DRAIN = 8;
@@ -63,19 +62,9 @@ module cuwb_acq_alias
   logic [Y_COUNT_W-1:0] y_count_r;
   logic ys_valid_r;
   logic yp_valid_r;
-  logic signed [SYM_PROD_W-1:0] y_rr_r;
-  logic signed [SYM_PROD_W-1:0] y_ii_r;
-  logic signed [SYM_PROD_W-1:0] y_ir_r;
-  logic signed [SYM_PROD_W-1:0] y_ri_r;
-  logic y_prod_r;
-  logic y_term_r;
-  logic [1:0] y_add_r;
-  logic signed [SYM_PROD_W:0] y_term_re_r;
-  logic signed [SYM_PROD_W:0] y_term_im_r;
-  logic [Y_W-1:0] y_sum_re;
-  logic [Y_W-1:0] y_sum_im;
-  logic signed [Y_W-1:0] y_re_r;
-  logic signed [Y_W-1:0] y_im_r;
+  logic y_valid;
+  logic signed [Y_W-1:0] y_re;
+  logic signed [Y_W-1:0] y_im;
 
   logic signed [SYM_SCALED_W-1:0] z_re;
   logic signed [SYM_SCALED_W-1:0] z_im;
@@ -85,19 +74,9 @@ module cuwb_acq_alias
   logic signed [SYM_SCALED_W-1:0] z2_im_r;
   logic [1:0] z_count_r;
   logic w_any_r;
-  logic signed [SYM_PROD_W-1:0] w_rr_r;
-  logic signed [SYM_PROD_W-1:0] w_ii_r;
-  logic signed [SYM_PROD_W-1:0] w_ir_r;
-  logic signed [SYM_PROD_W-1:0] w_ri_r;
-  logic w_prod_r;
-  logic w_term_r;
-  logic [1:0] w_add_r;
-  logic signed [SYM_PROD_W:0] w_term_re_r;
-  logic signed [SYM_PROD_W:0] w_term_im_r;
-  logic [Y_W-1:0] w_sum_re;
-  logic [Y_W-1:0] w_sum_im;
-  logic signed [Y_W-1:0] w_re_r;
-  logic signed [Y_W-1:0] w_im_r;
+  logic w_valid;
+  logic signed [Y_W-1:0] w_re;
+  logic signed [Y_W-1:0] w_im;
 
   function automatic logic signed [SYM_SCALED_W-1:0] clamp12(input logic signed [SYMV_W-1:0] v);
     if (v > SYMV_W'(2 ** (SYM_SCALED_W - 1) - 1)) begin
@@ -168,12 +147,28 @@ module cuwb_acq_alias
     if (ys_valid_r) begin
       yp_re_r <= ys_re_r;
       yp_im_r <= ys_im_r;
-      y_rr_r  <= ys_re_r * yp_re_r;
-      y_ii_r  <= ys_im_r * yp_im_r;
-      y_ir_r  <= ys_im_r * yp_re_r;
-      y_ri_r  <= ys_re_r * yp_im_r;
     end
   end
+
+  // one-symbol products
+  assign y_valid = ys_valid_r && yp_valid_r;
+
+  cuwb_acq_conj_sum #(
+      .IN_W (SYM_SCALED_W),
+      .SUM_W(Y_W)
+  ) u_y (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_kill  (i_kill),
+      .i_clear (i_clear),
+      .i_valid (y_valid),
+      .i_a_re  (ys_re_r),
+      .i_a_im  (ys_im_r),
+      .i_b_re  (yp_re_r),
+      .i_b_im  (yp_im_r),
+      .o_sum_re(y_re),
+      .o_sum_im(y_im)
+  );
 
   // sums of adjacent symbols, stepped over two symbols
   assign z_re = SYM_SCALED_W'(((SYM_SCALED_W + 1)'(ys_re_r) + (SYM_SCALED_W + 1)'(yp_re_r)) >>> 1);
@@ -198,110 +193,28 @@ module cuwb_acq_alias
       z1_im_r <= z_im;
       z2_re_r <= z1_re_r;
       z2_im_r <= z1_im_r;
-      w_rr_r  <= z_re * z2_re_r;
-      w_ii_r  <= z_im * z2_im_r;
-      w_ir_r  <= z_im * z2_re_r;
-      w_ri_r  <= z_re * z2_im_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_kill) begin
-      w_prod_r <= 1'b0;
-      w_term_r <= 1'b0;
-      w_add_r  <= '0;
-    end else begin
-      w_prod_r <= ys_valid_r && yp_valid_r && (z_count_r == 2'd2);
-      w_term_r <= w_prod_r;
-      w_add_r  <= {w_add_r[0], w_term_r};
-    end
-  end
+  // two-symbol products, from the third sum on
+  assign w_valid = ys_valid_r && yp_valid_r && (z_count_r == 2'd2);
 
-  always_ff @(posedge i_clk) begin
-    if (w_prod_r) begin
-      w_term_re_r <= (SYM_PROD_W + 1)'(w_rr_r) + (SYM_PROD_W + 1)'(w_ii_r);
-      w_term_im_r <= (SYM_PROD_W + 1)'(w_ir_r) - (SYM_PROD_W + 1)'(w_ri_r);
-    end
-  end
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_w_re (
-      .i_clk  (i_clk),
-      .i_a    (w_re_r),
-      .i_b    (Y_W'(w_term_re_r)),
-      .i_carry(1'b0),
-      .o_sum  (w_sum_re)
+  cuwb_acq_conj_sum #(
+      .IN_W (SYM_SCALED_W),
+      .SUM_W(Y_W)
+  ) u_w (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_kill  (i_kill),
+      .i_clear (i_clear),
+      .i_valid (w_valid),
+      .i_a_re  (z_re),
+      .i_a_im  (z_im),
+      .i_b_re  (z2_re_r),
+      .i_b_im  (z2_im_r),
+      .o_sum_re(w_re),
+      .o_sum_im(w_im)
   );
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_w_im (
-      .i_clk  (i_clk),
-      .i_a    (w_im_r),
-      .i_b    (Y_W'(w_term_im_r)),
-      .i_carry(1'b0),
-      .o_sum  (w_sum_im)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (i_clear) begin
-      w_re_r <= '0;
-      w_im_r <= '0;
-    end else if (w_add_r[1]) begin
-      w_re_r <= w_sum_re;
-      w_im_r <= w_sum_im;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_kill) begin
-      y_prod_r <= 1'b0;
-      y_term_r <= 1'b0;
-      y_add_r  <= '0;
-    end else begin
-      y_prod_r <= ys_valid_r && yp_valid_r;
-      y_term_r <= y_prod_r;
-      y_add_r  <= {y_add_r[0], y_term_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (y_prod_r) begin
-      y_term_re_r <= (SYM_PROD_W + 1)'(y_rr_r) + (SYM_PROD_W + 1)'(y_ii_r);
-      y_term_im_r <= (SYM_PROD_W + 1)'(y_ir_r) - (SYM_PROD_W + 1)'(y_ri_r);
-    end
-  end
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_y_re (
-      .i_clk  (i_clk),
-      .i_a    (y_re_r),
-      .i_b    (Y_W'(y_term_re_r)),
-      .i_carry(1'b0),
-      .o_sum  (y_sum_re)
-  );
-
-  cuwb_acq_add #(
-      .WIDTH(Y_W)
-  ) u_y_im (
-      .i_clk  (i_clk),
-      .i_a    (y_im_r),
-      .i_b    (Y_W'(y_term_im_r)),
-      .i_carry(1'b0),
-      .o_sum  (y_sum_im)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (i_clear) begin
-      y_re_r <= '0;
-      y_im_r <= '0;
-    end else if (y_add_r[1]) begin
-      y_re_r <= y_sum_re;
-      y_im_r <= y_sum_im;
-    end
-  end
 
   // angles once the last product is summed
   always_ff @(posedge i_clk) begin
@@ -327,8 +240,8 @@ module cuwb_acq_alias
       .i_rst_n(i_rst_n),
       .i_kill (i_kill),
       .i_start(y_angle_start),
-      .i_x    (y_re_r),
-      .i_y    (y_im_r),
+      .i_x    (y_re),
+      .i_y    (y_im),
       .o_busy (y_angle_busy),
       .o_done (y_angle_done),
       .o_angle(ts)
@@ -341,8 +254,8 @@ module cuwb_acq_alias
       .i_rst_n(i_rst_n),
       .i_kill (i_kill),
       .i_start(y_angle_start),
-      .i_x    (w_re_r),
-      .i_y    (w_im_r),
+      .i_x    (w_re),
+      .i_y    (w_im),
       .o_busy (w_angle_busy),
       .o_done (w_angle_done),
       .o_angle(ts_wide)
