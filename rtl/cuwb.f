@@ -2,6 +2,7 @@ rtl/pkg/cuwb_pkg.sv
 rtl/common/cuwb_ram_1r1w.sv
 rtl/common/cuwb_ram_sp.sv
 rtl/common/cuwb_regfile_1r1w.sv
+rtl/common/cuwb_angle_cordic.sv
 -f rtl/fe/fe.f
 -f rtl/acq/acq.f
 -f rtl/sfd/sfd.f

@@ -284,6 +284,10 @@ Angle
    step. ``T(i) = round(2^16 * atan(2^-i) / (2*pi))``, which gives 8192,
    4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3 and 1.
 
+   The iterations are the module ``cuwb_angle_cordic``, which
+   ``cuwb_acq`` also uses. Each unit scales the inputs itself before
+   they reach it.
+
 Canceller
    From ``m_e`` on, the pairs form blocks of ``NBI_BLOCK``. Block ``b`` holds
    pairs ``m_e + NBI_BLOCK*b`` to ``m_e + NBI_BLOCK*(b+1) - 1`` and uses the weight ``W_b``

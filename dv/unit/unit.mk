@@ -9,7 +9,8 @@ UNIT_SEED_fp ?= 31
 UNIT_RTL_acq := -f rtl/acq/acq.f
 UNIT_RTL_sts_corr := -f rtl/sts_corr/cuwb_sts_corr.f
 UNIT_RTL_fp := -f rtl/fp/fp.f
-UNIT_COMMON := rtl/pkg/cuwb_pkg.sv rtl/common/cuwb_ram_1r1w.sv rtl/common/cuwb_ram_sp.sv rtl/common/cuwb_regfile_1r1w.sv
+UNIT_COMMON := rtl/pkg/cuwb_pkg.sv rtl/common/cuwb_ram_1r1w.sv rtl/common/cuwb_ram_sp.sv rtl/common/cuwb_regfile_1r1w.sv \
+  rtl/common/cuwb_angle_cordic.sv
 UNIT_PKG := dv/common/cuwb_dv_pkg.sv dv/unit/common/cuwb_unit_pkg.sv
 # the combiner checker needs the combiner's own package, which no unit testbench compiles
 UNIT_BIND = $(patsubst $(UNIT_ROOT)/%,%,$(filter-out %/cuwb_sva_seg_comb_sum.sv,$(wildcard $(UNIT_ROOT)/dv/formal/cuwb_sva_*.sv)) \
