@@ -29,6 +29,9 @@ module cuwb_acq_alias
   localparam int DRAIN_W = 4;
   localparam int ALIAS_W = ANGLE_W + 6;
   localparam int TURN_MAX = 3;
+  localparam int TURN_MIN_SYMBOLS = 2;
+  localparam int W_LAG = 2;
+  localparam int W_LAG_W = $clog2(W_LAG + 1);
 
   logic [DRAIN_W-1:0] drain_r;
   logic [3:0] stage_r;
@@ -72,7 +75,7 @@ module cuwb_acq_alias
   logic signed [SYM_SCALED_W-1:0] z1_im_r;
   logic signed [SYM_SCALED_W-1:0] z2_re_r;
   logic signed [SYM_SCALED_W-1:0] z2_im_r;
-  logic [1:0] z_count_r;
+  logic [W_LAG_W-1:0] z_count_r;
   logic w_any_r;
   logic w_valid;
   logic signed [Y_W-1:0] w_re;
@@ -179,7 +182,7 @@ module cuwb_acq_alias
       z_count_r <= '0;
       w_any_r   <= 1'b0;
     end else if (ys_valid_r && yp_valid_r) begin
-      if (z_count_r != 2'd2) begin
+      if (z_count_r != W_LAG_W'(W_LAG)) begin
         z_count_r <= z_count_r + 1'b1;
       end else begin
         w_any_r <= 1'b1;
@@ -197,7 +200,7 @@ module cuwb_acq_alias
   end
 
   // two-symbol products, from the third sum on
-  assign w_valid = ys_valid_r && yp_valid_r && (z_count_r == 2'd2);
+  assign w_valid = ys_valid_r && yp_valid_r && (z_count_r == W_LAG_W'(W_LAG));
 
   cuwb_acq_conj_sum #(
       .IN_W (SYM_SCALED_W),
@@ -279,7 +282,7 @@ module cuwb_acq_alias
   end
 
   always_comb begin
-    if (y_count_r < 2'd2) begin
+    if (y_count_r < Y_COUNT_W'(TURN_MIN_SYMBOLS)) begin
       o_turn = '0;
     end else if (turn_diff_r > ALIAS_W'(TURN_MAX)) begin
       o_turn = 3'(TURN_MAX);

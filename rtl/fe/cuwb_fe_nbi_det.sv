@@ -24,6 +24,7 @@ module cuwb_fe_nbi_det
   localparam int LAG_SHIFT = 5;
   localparam int WAIT_PAIRS = 64;
   localparam int WAIT_W = $clog2(WAIT_PAIRS + 1);
+  localparam int START_WAIT = 2;
   localparam int PROD_W = 2 * Y_W;
   localparam int CPLX_W = PROD_W + 1;
   localparam int TERM_W = CPLX_W + 1;
@@ -367,14 +368,15 @@ module cuwb_fe_nbi_det
   end
 
   // start comes with the pair before the first cancelled one
-  assign o_start = i_valid && (wait_r == WAIT_W'(2)) && detected_r && decided_r && !fired_r;
-  assign o_freq  = freq_r;
+  assign o_start = i_valid && (wait_r == WAIT_W'(START_WAIT)) && detected_r && decided_r &&
+      !fired_r;
+  assign o_freq = freq_r;
 
 `ifndef SYNTHESIS
   // checks
   a_decided_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_valid && (wait_r == WAIT_W'(2)) |-> decided_r && (state_r == EVAL_IDLE));
+      i_valid && (wait_r == WAIT_W'(START_WAIT)) |-> decided_r && (state_r == EVAL_IDLE));
   a_sums_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid[POWER] |-> &sum_valid);
   a_idle_at_window_end :

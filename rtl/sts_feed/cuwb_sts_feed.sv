@@ -32,6 +32,8 @@ module cuwb_sts_feed
   localparam int OFS_SUM_W = LAG_W + 2;
   localparam int WINDOW_CHIPS = NTAP / 2;
   localparam int SUM_W = 24;
+  localparam int BASE_STEPS = 3;
+  localparam int BASE_STEP_W = $clog2(BASE_STEPS);
 
   typedef enum logic [2:0] {
     IDLE,
@@ -44,7 +46,7 @@ module cuwb_sts_feed
   } state_t;
 
   state_t state_r;
-  logic [1:0] base_step_r;
+  logic [BASE_STEP_W-1:0] base_step_r;
 
   // fifo
   logic push;
@@ -190,7 +192,7 @@ module cuwb_sts_feed
     if (i_smp.valid) begin
       prev_chip_r <= i_smp.chip;
     end
-    if (state_r == BASE && base_step_r == 2'd2) begin
+    if (state_r == BASE && base_step_r == BASE_STEP_W'(BASE_STEPS - 1)) begin
       due_r      <= base_r[SIDX_W-1:1];
       due_next_r <= base_r[SIDX_W-1:1] + CHIP_W'(PULSE_SPACING);
       gap_step_r <= CHIP_W'(i_cfg.gap) + CHIP_W'(PULSE_SPACING);
@@ -209,7 +211,7 @@ module cuwb_sts_feed
       bit_r       <= '0;
       seg_first_r <= 1'b0;
       delivered_r <= 1'b0;
-    end else if (state_r == BASE && base_step_r == 2'd2) begin
+    end else if (state_r == BASE && base_step_r == BASE_STEP_W'(BASE_STEPS - 1)) begin
       gap_next_r  <= 1'b0;
       left_r      <= LEFT_W'(i_cfg.seg_len * (SEG_UNIT / PULSE_SPACING) - 1);
       seg_r       <= '0;
@@ -319,7 +321,7 @@ module cuwb_sts_feed
           end
           BASE: begin
             base_step_r <= base_step_r + 1'b1;
-            if (base_step_r == 2'd2) begin
+            if (base_step_r == BASE_STEP_W'(BASE_STEPS - 1)) begin
               state_r <= RUN;
             end
           end
@@ -370,7 +372,7 @@ module cuwb_sts_feed
         frac_rmarker_r    <= i_smp.frac;
         rmarker_pending_r <= 1'b0;
       end
-      if (state_r == BASE && base_step_r == 2'd2) begin
+      if (state_r == BASE && base_step_r == BASE_STEP_W'(BASE_STEPS - 1)) begin
         win_base_r <= base_r;
       end
     end
@@ -424,7 +426,7 @@ module cuwb_sts_feed
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r <= HALT);
   a_base_step_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BASE |-> base_step_r <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BASE |-> base_step_r <= BASE_STEP_W'(BASE_STEPS - 1));
   a_run_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == RUN |-> seg_r <= i_cfg.seg_count_m1
