@@ -5,7 +5,7 @@ FORMAL_TIMEOUT ?= 1800
 SBY ?= sby
 
 FORMAL_UNITS := fe acq sfd sts_feed sts_corr seg_comb fp pkt
-FORMAL_PROOFS := sts_feed_pol sts_corr_lane $(addprefix idle_,$(FORMAL_UNITS))
+FORMAL_PROOFS := sts_feed_pol sts_corr_lane $(addprefix idle_,$(FORMAL_UNITS)) csr_regs fe_align_wrap fe_align_slip
 # the combiner sums take close to FORMAL_TIMEOUT, so they run only by name:
 # make -f dv/formal/formal.mk "$PWD"/build/formal/seg_comb_sum/result
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix /result,$(FORMAL_PROOFS)))
@@ -13,6 +13,9 @@ FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix /result,$(FORMAL_PROO
 FORMAL_SBY_sts_feed_pol := dv/formal/sts_feed_pol.sby
 FORMAL_SBY_sts_corr_lane := dv/formal/sts_corr_lane.sby
 FORMAL_SBY_seg_comb_sum := dv/formal/seg_comb_sum.sby
+FORMAL_SBY_csr_regs := dv/formal/csr_regs.sby
+FORMAL_SBY_fe_align_wrap := dv/formal/fe_align.sby wrap
+FORMAL_SBY_fe_align_slip := dv/formal/fe_align.sby slip
 $(foreach unit,$(FORMAL_UNITS),$(eval FORMAL_SBY_idle_$(unit) := dv/formal/idle.sby $(unit)))
 
 .PHONY: formal formal-force
