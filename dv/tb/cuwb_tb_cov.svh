@@ -145,8 +145,12 @@ class tb_coverage;
   endfunction
 
   // one packet's result registers, RES_FLAGS first
-  function void result(int unsigned values[16]);
+  function void result(int unsigned values[17]);
     int slip = int'(signed'(8'(values[7] >> 8)));
+    int nbi_state = int'((values[16] >> 24) & 32'h3);
+
+    // notching or tracking in RES_NBI
+    if (nbi_state >= 2) flagged(3);
     if ((values[0] & 32'h1) == 0) return;
     fp_tap = int'(values[3] & 32'hFF);
     cg_first_path.sample();

@@ -11,8 +11,6 @@ import "DPI-C" function string cuwb_model_error();
 
 localparam int TRACE_PULSE = 7;
 localparam int TRACE_SCALAR = 10;
-localparam int TRACE_NOTCH = 12;
-localparam int NOTCH_DETECT = 6;
 localparam int SCALAR_CONFIRM_CYCLE = 0;
 localparam int SCALAR_MATCH_CYCLE = 3;
 localparam int SCALAR_DONE_CYCLE = 9;
@@ -59,12 +57,6 @@ class cuwb_ref;
 
   function longint scalar(int index);
     return cuwb_model_trace(TRACE_SCALAR, index, 0);
-  endfunction
-
-  function bit interferer_detected();
-    int count = cuwb_model_trace_count(TRACE_NOTCH);
-    for (int i = 0; i < count; i++) if (cuwb_model_trace(TRACE_NOTCH, i, NOTCH_DETECT) != 0) return 1;
-    return 0;
   endfunction
 
   function int pulse_count();

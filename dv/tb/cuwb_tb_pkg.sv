@@ -956,11 +956,11 @@ package cuwb_tb_pkg;
 
     task compare_results(output logic [63:0] res_ts, output logic [31:0] res_flags);
       logic [31:0] data;
-      int unsigned values[16];
+      int unsigned values[17];
 
       for (int addr = REG_RES_FLAGS; addr <= REG_RES_LAST; addr += 4) begin
         apb.read(12'(addr), data);
-        if ((addr - REG_RES_FLAGS) / 4 < 16) values[(addr - REG_RES_FLAGS) / 4] = data;
+        values[(addr - REG_RES_FLAGS) / 4] = data;
         sb.check($sformatf("result register 0x%03h", addr), model.reg_value(addr), data);
         $display("INFO case %s register 0x%03h = 0x%08h", tc.name, addr, data);
         if (addr == REG_RES_FLAGS) res_flags = data;
@@ -976,10 +976,9 @@ package cuwb_tb_pkg;
       if (data != 0) cov.flagged(2);
     endtask
 
-    // packet end and model-side interferer detection for the cover points
+    // packet end for the cover points
     function void cover_outcome(logic [31:0] events, logic [31:0] res_flags);
       if ((events & EV_SFD_TIMEOUT) != 0) cov.flagged(2);
-      if (model.interferer_detected()) cov.flagged(3);
       if ((events & EV_RX_TIMEOUT) != 0) cov.ended(END_RX_TIMEOUT);
       else if ((events & EV_ADC_GAP) != 0) cov.ended(END_ADC_GAP);
       else if ((events & EV_DONE) != 0) cov.ended(res_flags[RES_NO_FP] ? END_NO_FP : END_RESULT);
