@@ -1,21 +1,29 @@
 module cuwb_sva_csr_regs
   import cuwb_pkg::*;
-  import cuwb_csr_pkg::*;
 (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_psel,
-    input logic              i_penable,
-    input logic              i_pwrite,
-    input addr_t             i_paddr,
-    input word_t             i_prdata,
-    input logic              i_pready,
-    input logic              i_pslverr,
-    input logic              i_false_det,
-    input logic              i_sfd_timeout,
-    input logic   [TS_W-1:0] i_systime
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_psel,
+    input logic                  i_penable,
+    input logic                  i_pwrite,
+    input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [APB_DATA_W-1:0] i_prdata,
+    input logic                  i_pready,
+    input logic                  i_pslverr,
+    input logic                  i_false_det,
+    input logic                  i_sfd_timeout,
+    input logic [      TS_W-1:0] i_systime
 );
 
+  // the unit testbenches compile this checker without the register package
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [APB_DATA_W-1:0] word_t;
+
+  localparam int CNT_W = 16;
+  localparam addr_t ADDR_SYSTIME_LO = 12'h018;
+  localparam addr_t ADDR_SYSTIME_HI = 12'h01C;
+  localparam addr_t ADDR_CNT_FALSE_DET = 12'h020;
+  localparam addr_t ADDR_CNT_SFD_TO = 12'h024;
   localparam logic [TS_W-1:0] TIME_STEP = TS_W'(128);
   localparam logic [CNT_W-1:0] CNT_FULL = '1;
 
