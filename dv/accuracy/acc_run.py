@@ -82,7 +82,7 @@ def parse_sim(text):
 
 
 def model_lines(record, args):
-    for folder in [args.out] + getattr(args, "add", []):
+    for folder in [args.out] + args.add:
         path = os.path.join(folder, record["name"], "sim.log")
         if os.path.exists(path):
             with open(path) as handle:
@@ -117,10 +117,6 @@ def parse_model(text):
         m = re.search(r"gain_changed \d+ slip (-?\d+)", line)
         if m:
             out["slip"] = int(m.group(1))
-        m = re.search(r"^fp_tap (\d+) fp_frac (\d+) pre_fp (\d+)", line)
-        if m:
-            out["fp_tap"] = int(m.group(1)) + int(m.group(2)) / 64
-            out["pre_fp"] = int(m.group(3))
         if line.startswith("sts "):
             fields = line.split()
             out["sts"].append((int(fields[2]), int(fields[3]), int(fields[4])))
@@ -176,9 +172,8 @@ def cir_check(result, capture, model, case, chip_offset, table_index):
     error = design - reference
     sigma = acc_ref.cir_error_sigma(pulses)
     parts = np.concatenate([error.real, error.imag])
-    fit = np.vdot(reference, design) / np.vdot(reference, reference)
     return {"worst_sigmas": float(np.max(np.abs(parts)) / sigma), "rms_sigmas": float(np.sqrt(np.mean(parts ** 2)) / sigma),
-            "sigma": sigma, "peak": float(np.max(np.abs(reference))), "fit_gain": [fit.real, fit.imag]}
+            "sigma": sigma}
 
 
 def notch_suppression(stim, fe_path, case, truth):
@@ -254,12 +249,9 @@ def run_packet(job):
         record["mismatch"] = sim["mismatch"][:40]
         record["mismatch_count"] = len(sim["mismatch"])
         record["tb_result"] = sim["result"]
-        record["engine"] = job["engine"]
 
         record["res_freq"] = model.get("res_freq")
         record["peak_index"] = model.get("peak_index")
-        record["model_fp_tap"] = model.get("fp_tap")
-        record["pre_fp"] = model.get("pre_fp")
         symbol = 2 * case["code_len"] * case["spread"]
         record["sfd_ok"] = abs(model.get("rmarker", -symbol) - float(truth["peak_sample"])) < symbol / 2
         if len(model["sts"]) == acc_ref.STS_TAPS:
@@ -294,8 +286,7 @@ def run_packet(job):
     record["seconds"] = round(time.time() - started, 2)
     if os.path.exists(fe_path):
         os.remove(fe_path)
-    if not job["keep"]:
-        shutil.rmtree(stim, ignore_errors=True)
+    shutil.rmtree(stim, ignore_errors=True)
     return record
 
 
@@ -509,8 +500,6 @@ def main(argv=None):
     parser.add_argument("--ppm-max", type=float, default=0.0, help="offsets are drawn from +-ppm-max")
     parser.add_argument("--count", action="append", default=[], metavar="KIND=N", help="override a packet count")
     parser.add_argument("--kinds", default="", help="comma-separated populations to run, all when empty")
-    parser.add_argument("--set", action="append", default=[], metavar="KEY=VALUE",
-                        help="override a packet or channel parameter of the populations")
     parser.add_argument("--engine", choices=["rtl", "model"], default="rtl",
                         help="take the results from the testbench or from the reference model alone")
     parser.add_argument("--summary", action="store_true", help="only summarise results.jsonl of the run folder")
@@ -518,7 +507,6 @@ def main(argv=None):
                         help="with --summary, also take the results of another run folder")
     parser.add_argument("--start", action="append", default=[], metavar="KIND=N",
                         help="first packet index of a population")
-    parser.add_argument("--keep", action="store_true", help="keep the stimulus of passing packets")
     args = parser.parse_args(argv)
 
     counts = dict(FULL_COUNTS if args.suite == "full" else CI_COUNTS)
@@ -533,9 +521,6 @@ def main(argv=None):
     for item in args.count:
         kind, value = item.split("=")
         counts[kind] = int(value)
-    for item in args.set:
-        key, value = item.split("=")
-        acc_chan.RANGING[key] = type(acc_chan.RANGING[key])(value)
     if args.summary:
         records = {}
         for folder in [args.out] + args.add:
@@ -577,8 +562,7 @@ def main(argv=None):
             ppm = float(offset_rng.uniform(-args.ppm_max, args.ppm_max)) if args.ppm_max else 0.0
             jobs.append({"kind": kind, "seed": seed, "index": index, "ppm": ppm, "ppm_max": args.ppm_max,
                          "out": args.out, "sim": os.path.abspath(args.sim), "model": os.path.abspath(args.model),
-                         "align": os.path.abspath(args.align),
-                         "keep": args.keep, "engine": args.engine})
+                         "align": os.path.abspath(args.align), "engine": args.engine})
 
     os.makedirs(args.out, exist_ok=True)
     records = []
