@@ -127,12 +127,15 @@ pnr: tools
 	  mkdir -p $(PNR_WORK)/$$unit; \
 	  sizes="$$($(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS))"; \
 	  echo "$$sizes" > $(PNR_WORK)/$$unit/sizes.txt; \
+	  git describe --always --abbrev=7 --dirty > $(PNR_WORK)/$$unit/revision.txt; \
 	  echo "pnr: $$unit$${sizes:+ at $$sizes}, log in $(PNR_WORK)/$$unit/flow.log"; \
 	  TMPDIR=/tmp $(call PNR_FLOW,$$unit) > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "pnr: $$unit flow failed"; \
 	done
 	$(MAKE) --no-print-directory pnr-report
 
-# every corner of the routed design, then one table over the units
+# Every corner of the routed design is timed against syn/constraint.sdc, not
+# against the constraints the flow writes, which lose the latency of a virtual
+# clock after clock-tree synthesis. Then one table over the units.
 pnr-report:
 	@for unit in $(PNR_UNITS); do \
 	  res=$(PNR_WORK)/$$unit/results/asap7/cuwb/base; \
@@ -140,10 +143,10 @@ pnr-report:
 	  [ -f $(PNR_WORK)/$$unit/sizes.txt ] || $(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS) > $(PNR_WORK)/$$unit/sizes.txt; \
 	  WC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=WC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  BC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=BC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  ODB=$$res/6_final.odb SDC=$$res/6_final.sdc SPEF=$$res/6_final.spef \
+	  ODB=$$res/6_final.odb SDC=$(CURDIR)/syn/constraint.sdc SPEF=$$res/6_final.spef \
 	    openroad -no_init -exit syn/pnr_check.tcl > $(PNR_WORK)/$$unit/check.txt 2>&1 || true; \
 	done
-	python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
+	python3 syn/pnr_report.py --work $(PNR_WORK) --sdc syn/constraint.sdc $(PNR_UNITS)
 
 # every large unit and every piece at its layout sizes through both linters
 # and the elaboration checks

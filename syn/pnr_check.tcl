@@ -22,7 +22,19 @@ foreach corner {WC BC} {
 }
 read_sdc $::env(SDC)
 read_spef $::env(SPEF)
-set_propagated_clock [all_clocks]
+puts "constraints: [file normalize $::env(SDC)]"
+
+# the clock trees are timed as built, and the virtual port clock stays ideal
+foreach clock [all_clocks] {
+  if {[llength [get_property $clock sources]] > 0} {
+    set_propagated_clock $clock
+  }
+}
+set names {}
+foreach clock [all_clocks] {
+  lappend names [get_property $clock name]
+}
+puts "clocks: [lsort $names]"
 
 foreach corner {WC BC} {
   puts "corner $corner setup"

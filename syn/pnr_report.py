@@ -12,13 +12,14 @@ def fail(unit, what):
     return None
 
 
-def unit_row(work, unit):
+def unit_row(work, sdc, unit):
     base = work / unit
     logs = base / "logs/asap7/cuwb/base"
     stat = base / "reports/asap7/cuwb/base/synth_stat.txt"
     check = base / "check.txt"
     sizes = base / "sizes.txt"
-    for path in (logs / "6_report.json", logs / "5_2_route.json", stat, check, sizes):
+    revision = base / "revision.txt"
+    for path in (logs / "6_report.json", logs / "5_2_route.json", stat, check, sizes, revision):
         if not path.is_file():
             return fail(unit, f"missing {path.name}")
 
@@ -29,6 +30,12 @@ def unit_row(work, unit):
     finish = json.loads((logs / "6_report.json").read_text())
     route = json.loads((logs / "5_2_route.json").read_text())
     text = check.read_text()
+    # the slack counts only when it was timed against the project constraints
+    timed = re.search(r"^constraints: (.+)$", text, re.M)
+    if not timed or Path(timed.group(1)).resolve() != sdc:
+        return fail(unit, f"check.txt is not timed against {sdc}")
+    if re.search(r"^\[?error", text, re.M | re.I):
+        return fail(unit, "error in check.txt")
     unrouted = re.search(r"^unrouted nets: (\d+)$", text, re.M)
     slack = {}
     for corner in ("WC", "BC"):
@@ -43,6 +50,7 @@ def unit_row(work, unit):
         row = {
             "unit": unit,
             "sizes": sizes.read_text().strip(),
+            "revision": revision.read_text().strip(),
             "cells": cells[-1],
             "area": finish["finish__design__instance__area__stdcell"],
             "util": finish["finish__design__instance__utilization"],
@@ -60,15 +68,17 @@ def unit_row(work, unit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("--sdc", type=Path, required=True)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     ok = True
     rows = []
-    print("| Unit | Cells after synthesis | Area (um2) | Util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+    print("| Unit | Cells after synthesis | Area (um2) | Util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) "
+          "| DRC | Unrouted nets | Revision |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|")
     for unit in args.units:
-        row = unit_row(args.work, unit)
+        row = unit_row(args.work, args.sdc.resolve(), unit)
         if row is None:
             ok = False
             continue
@@ -76,7 +86,8 @@ def main():
         s = row["slack"]
         name = f"{unit} at {row['sizes']}" if row["sizes"] else unit
         print(f"| {name} | {row['cells']:,} | {row['area']:,.0f} | {row['util']:.2f} | {s['WC', 'setup']:.1f} | "
-              f"{s['WC', 'hold']:.1f} | {s['BC', 'setup']:.1f} | {s['BC', 'hold']:.1f} | {row['drc']} | {row['unrouted']} |")
+              f"{s['WC', 'hold']:.1f} | {s['BC', 'setup']:.1f} | {s['BC', 'hold']:.1f} | {row['drc']} | {row['unrouted']} | "
+              f"{row['revision']} |")
         clean = row["drc"] == 0 and row["unrouted"] == 0 and min(s.values()) >= 0
         ok = ok and clean
 
@@ -84,7 +95,7 @@ def main():
     if len(rows) > 1:
         cells = sum(row["cells"] for row in rows)
         area = sum(row["area"] for row in rows)
-        print(f"| sum of the {len(rows)} rows | {cells:,} | {area:,.0f} | | | | | | | |")
+        print(f"| sum of the {len(rows)} rows | {cells:,} | {area:,.0f} | | | | | | | | |")
     print("pnr: all units routed and timed clean" if ok else "pnr: FAIL")
     return 0 if ok else 1
 
