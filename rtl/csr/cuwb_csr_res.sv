@@ -43,10 +43,22 @@ module cuwb_csr_res
 
   logic                                     arm_d_r;
   logic                                     valid_r;
+  logic                                     match_r;
+  logic                                     comb_done_r;
+  logic                                     fp_done_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the result fields are read, and synthesis drops the other flops
+  fe_evt_t                                  fe_evt_r;
+  acq_evt_t                                 acq_evt_r;
+  comb_res_t                                comb_res_r;
+  fp_res_t                                  fp_res_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [     TS_W-1:0]              t0_r;
+  logic        [    TS_HALF:0]              ts_lo_sum;
+  logic        [  TS_HALF-1:0]              ts_hi_sum;
+  logic        [  TS_HALF-1:0]              ts_hi_sum_carry;
   logic        [  TS_HALF-1:0]              ts_lo_r;
   logic        [  TS_HALF-1:0]              ts_hi_r;
-  logic                                     ts_carry_r;
   logic signed [    NCO_W-1:0]              freq_r;
   logic                                     noncoh_r;
   logic        [  SEG_MAX-1:0]              reliable_r;
@@ -84,6 +96,30 @@ module cuwb_csr_res
     end
   end
 
+  // result inputs
+  // Every result input and capture strobe is registered first, because a port
+  // that lands straight in the result flops needs more hold buffers than the
+  // layout can place. The captures follow a cycle later, together with the
+  // commit, so the results appear with o_valid as before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_r     <= 1'b0;
+      comb_done_r <= 1'b0;
+      fp_done_r   <= 1'b0;
+    end else begin
+      match_r     <= i_match;
+      comb_done_r <= i_comb_done;
+      fp_done_r   <= i_fp_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fe_evt_r   <= i_fe_evt;
+    acq_evt_r  <= i_acq_evt;
+    comb_res_r <= i_comb_res;
+    fp_res_r   <= i_fp_res;
+  end
+
   // start time of chip 0
   always_ff @(posedge i_clk) begin
     if (arm_d_r) begin
@@ -91,39 +127,42 @@ module cuwb_csr_res
     end
   end
 
+  // first-path time, the high half by carry select
+  assign ts_lo_sum = (TS_HALF + 1)'(t0_r[TS_HALF-1:0]) + (TS_HALF + 1)'(fp_res_r.ts_rel[TS_HALF-1:0]);
+  assign ts_hi_sum = t0_r[TS_W-1:TS_HALF] + fp_res_r.ts_rel[TS_W-1:TS_HALF];
+  assign ts_hi_sum_carry = t0_r[TS_W-1:TS_HALF] + fp_res_r.ts_rel[TS_W-1:TS_HALF] + 1'b1;
+
   // captures
   always_ff @(posedge i_clk) begin
-    if (i_match) begin
-      freq_r <= i_acq_evt.freq;
+    if (match_r) begin
+      freq_r <= acq_evt_r.freq;
     end
 
-    if (i_comb_done) begin
-      noncoh_r    <= i_comb_res.noncoh;
-      reliable_r  <= i_comb_res.reliable;
-      seg_phase_r <= i_comb_res.phase;
+    if (comb_done_r) begin
+      noncoh_r    <= comb_res_r.noncoh;
+      reliable_r  <= comb_res_r.reliable;
+      seg_phase_r <= comb_res_r.phase;
     end
 
-    if (i_fp_done) begin
-      {ts_carry_r, ts_lo_r} <= (TS_HALF + 1)'(t0_r[TS_HALF-1:0]) + (TS_HALF + 1)'(i_fp_res.ts_rel[TS_HALF-1:0]);
-      ts_hi_r <= i_fp_res.ts_rel[TS_W-1:TS_HALF];
-      no_fp_r <= i_fp_res.no_fp;
-      inconsistent_r <= i_fp_res.inconsistent;
-      pre_none_r <= i_fp_res.pre_none;
-      fp_tap_r <= i_fp_res.fp_tap;
-      fp_frac_r <= i_fp_res.fp_frac;
-      pre_fp_r <= i_fp_res.pre_fp;
-      fp_pow_r <= i_fp_res.fp_pow;
-      peak_pow_r <= i_fp_res.peak_pow;
-      noise_r <= i_fp_res.noise;
-      quality_r <= i_fp_res.quality;
-      gain_changed_r <= i_fe_evt.gain_changed;
-      gain_r <= i_fe_evt.gain;
-      slip_r <= i_fe_evt.slip;
-      blanked_r <= i_fe_evt.blanked;
-      nbi_state_r <= i_fe_evt.nbi_state;
-      nbi_freq_r <= i_fe_evt.nbi_freq;
-    end else if (i_commit) begin
-      ts_hi_r <= ts_hi_r + t0_r[TS_W-1:TS_HALF] + TS_HALF'(ts_carry_r);
+    if (fp_done_r) begin
+      ts_lo_r <= ts_lo_sum[TS_HALF-1:0];
+      ts_hi_r <= ts_lo_sum[TS_HALF] ? ts_hi_sum_carry : ts_hi_sum;
+      no_fp_r <= fp_res_r.no_fp;
+      inconsistent_r <= fp_res_r.inconsistent;
+      pre_none_r <= fp_res_r.pre_none;
+      fp_tap_r <= fp_res_r.fp_tap;
+      fp_frac_r <= fp_res_r.fp_frac;
+      pre_fp_r <= fp_res_r.pre_fp;
+      fp_pow_r <= fp_res_r.fp_pow;
+      peak_pow_r <= fp_res_r.peak_pow;
+      noise_r <= fp_res_r.noise;
+      quality_r <= fp_res_r.quality;
+      gain_changed_r <= fe_evt_r.gain_changed;
+      gain_r <= fe_evt_r.gain;
+      slip_r <= fe_evt_r.slip;
+      blanked_r <= fe_evt_r.blanked;
+      nbi_state_r <= fe_evt_r.nbi_state;
+      nbi_freq_r <= fe_evt_r.nbi_freq;
     end
   end
 
@@ -174,6 +213,8 @@ module cuwb_csr_res
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start && i_commit));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(valid_r) |-> $past(i_commit));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> fp_done_r);
 `endif
 
 endmodule

@@ -16,21 +16,32 @@ module cuwb_fe_delay
   localparam int OPEN_W = $clog2(STS_DELAY + 1);
   localparam logic [BLANK_W-1:0] BLANK_MAX = '1;
 
-  // delay ram, read one entry ahead of the write
-  // the ports stay off in reset, while the addresses are not yet defined
+  // delay ram, read two entries ahead of the write
+  // Write data and enables come from flops, because a port on a macro pin
+  // cannot meet hold, and the read runs one entry further ahead to keep the
+  // delay at STS_DELAY. The ports stay off in reset, while the addresses are
+  // not yet defined.
   logic [ADDR_W-1:0] wr_addr_r;
   logic [ADDR_W-1:0] rd_addr_r;
+  logic ram_en_r;
+  logic [WIDTH-1:0] wr_data_r;
   logic [WIDTH-1:0] rd_data;
   smp_t delayed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_addr_r <= '0;
-      rd_addr_r <= ADDR_W'(1);
+      rd_addr_r <= ADDR_W'(2);
+      ram_en_r  <= 1'b0;
     end else begin
       wr_addr_r <= (wr_addr_r == ADDR_W'(STS_DELAY - 1)) ? '0 : wr_addr_r + 1'b1;
       rd_addr_r <= (rd_addr_r == ADDR_W'(STS_DELAY - 1)) ? '0 : rd_addr_r + 1'b1;
+      ram_en_r  <= 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_data_r <= i_smp;
   end
 
   cuwb_ram_1r1w #(
@@ -38,10 +49,10 @@ module cuwb_fe_delay
       .WIDTH(WIDTH)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (i_rst_n),
+      .i_wr_en  (ram_en_r),
       .i_wr_addr(wr_addr_r),
-      .i_wr_data(i_smp),
-      .i_rd_en  (i_rst_n),
+      .i_wr_data(wr_data_r),
+      .i_rd_en  (ram_en_r),
       .i_rd_addr(rd_addr_r),
       .o_rd_data(rd_data)
   );
@@ -101,7 +112,7 @@ module cuwb_fe_delay
   // checks
   a_addr_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_addr_r == ((wr_addr_r == ADDR_W'(STS_DELAY - 1)) ? '0 : wr_addr_r + 1'b1));
+      32'(rd_addr_r) == (32'(wr_addr_r) + 2) % STS_DELAY);
   a_closed_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_smp.valid);
   a_addr_range :
