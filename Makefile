@@ -120,6 +120,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Make
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0 \
   REDUCED_SIZES=1
 PNR_PRINT = $(call PNR_FLOW,$(1)) print-$(2) | sed -n 's/^$(2): //p'
+# wrappers that exist only as layout pieces
+PNR_SRC := syn/cuwb_seg_comb_pp_piece.sv
 
 .PHONY: pnr pnr-report pnr-lint
 pnr: tools
@@ -159,10 +161,10 @@ pnr-lint: tools
 	  set -- $$params; gen=""; \
 	  while [ $$# -ge 2 ]; do gen="$$gen -G$$1=$$2"; shift 2; done; \
 	  echo "pnr-lint: $$unit$$gen"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $$unit $$gen rtl/lint/cuwb.vlt rtl/lint/cuwb_unit.vlt -f $(RTL_F); \
-	  $(SLANG) -q --top $$unit $$gen -f $(RTL_F); \
+	  $(VERILATOR) --lint-only -Wall --top-module $$unit $$gen rtl/lint/cuwb.vlt rtl/lint/cuwb_unit.vlt -f $(RTL_F) $(PNR_SRC); \
+	  $(SLANG) -q --top $$unit $$gen -f $(RTL_F) $(PNR_SRC); \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/pnr-lint/$$unit.log -p "\
-	    read_slang -f $(RTL_F) --top $$unit $$gen; \
+	    read_slang -f $(RTL_F) $(PNR_SRC) --top $$unit $$gen; \
 	    hierarchy -check -top $$unit; \
 	    proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \

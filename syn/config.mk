@@ -4,7 +4,7 @@ export PLATFORM = asap7
 
 export SYN_SRC := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))..
 export VERILOG_FILES = $(addprefix $(SYN_SRC)/,$(shell $(SYN_SRC)/scripts/flist rtl/cuwb.f)) \
-  $(SYN_SRC)/syn/fakeregfile_128x64.sv
+  $(SYN_SRC)/syn/fakeregfile_128x64.sv $(SYN_SRC)/syn/cuwb_seg_comb_pp_piece.sv
 export VERILOG_DEFINES = -D CUWB_ASAP7_MACROS
 export SDC_FILE = $(SYN_SRC)/syn/constraint.sdc
 
@@ -21,6 +21,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
+export PRE_CTS_TCL = $(SYN_SRC)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_SRC)/syn/hold_buffers.tcl
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
@@ -37,6 +39,10 @@ PNR_PIECES += cuwb_fe_nbi_det cuwb_fe_nbi_cancel cuwb_fe_derot cuwb_fe_nco
 PNR_PIECES += cuwb_fe_blank_dc cuwb_fe_align cuwb_fe_delay
 PNR_PIECES += cuwb_seg_comb_strong cuwb_seg_comb_cordic cuwb_seg_comb_rel cuwb_seg_comb_csa
 PNR_PARAMS_cuwb_seg_comb_cordic = IN_W 56
+# The eight partial-product blocks are combinational, so they are laid out
+# together in a wrapper that registers their operands and products, as the
+# datapath does.
+PNR_PIECES += cuwb_seg_comb_pp_piece
 # the datapath has four adder trees, and this is the power tree, the largest
 PNR_PARAMS_cuwb_seg_comb_csa = COUNT 18 W 54 STAGES 2
 # the sts delay is six register-file macros with few cells, and at 40%

@@ -17,13 +17,15 @@ module cuwb_fe_delay
   localparam logic [BLANK_W-1:0] BLANK_MAX = '1;
 
   // delay ram, read two entries ahead of the write
-  // Write data and enables come from flops, because a port on a macro pin
-  // cannot meet hold, and the read runs one entry further ahead to keep the
-  // delay at STS_DELAY. The ports stay off in reset, while the addresses are
-  // not yet defined.
+  // The write data comes from a flop, because a port on a macro pin cannot
+  // meet hold, and the read runs one entry further ahead to keep the delay at
+  // STS_DELAY. The ports stay off in reset and in the cycle after it, while
+  // the addresses are not yet defined. The enable flop is random until the
+  // first reset edge, so the reset gates it as well.
   logic [ADDR_W-1:0] wr_addr_r;
   logic [ADDR_W-1:0] rd_addr_r;
   logic ram_en_r;
+  logic ram_en;
   logic [WIDTH-1:0] wr_data_r;
   logic [WIDTH-1:0] rd_data;
   smp_t delayed;
@@ -44,15 +46,17 @@ module cuwb_fe_delay
     wr_data_r <= i_smp;
   end
 
+  assign ram_en = ram_en_r && i_rst_n;
+
   cuwb_ram_1r1w #(
       .DEPTH(STS_DELAY),
       .WIDTH(WIDTH)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (ram_en_r),
+      .i_wr_en  (ram_en),
       .i_wr_addr(wr_addr_r),
       .i_wr_data(wr_data_r),
-      .i_rd_en  (ram_en_r),
+      .i_rd_en  (ram_en),
       .i_rd_addr(rd_addr_r),
       .o_rd_data(rd_data)
   );
