@@ -174,7 +174,11 @@ Results
 Result registers read as zero while ``STATUS.RESULT_VALID`` is clear. That bit
 is cleared by an accepted START (from A) and set in the cycle after commit,
 together with DONE, so every result register changes in the same cycle. The
-fields are captured as below and held until the next commit.
+fields hold the values that their sources present in the cycle named below,
+and they are held until the next commit. Every source and capture strobe is
+registered in that cycle and written to the result registers in the next,
+because an input port that lands straight in the result registers cannot meet
+hold in layout.
 
 .. list-table::
    :header-rows: 1
@@ -182,7 +186,7 @@ fields are captured as below and held until the next commit.
 
    * - Field
      - Source
-     - Captured in
+     - Sampled in
    * - ``RES_FLAGS.VALID``
      - reads 1 whenever ``RESULT_VALID`` is set
      -
@@ -205,9 +209,9 @@ fields are captured as below and held until the next commit.
      - T0 + ``i_fp_res.ts_rel``, modulo 2^40
      - ``i_fp_res.done`` cycle
 
-``ts_rel`` is a signed 40-bit value. The sum is formed over two cycles (bits
-19:0 in the done cycle, bits 39:20 with the carry in commit), which is why
-commit exists. ``RES_FREQ`` bits 31:24, ``RES_GAIN`` bits 7:6 and ``RES_NBI``
+``ts_rel`` is a signed 40-bit value. The sum is formed in commit from the
+``ts_rel`` of the done cycle, with bits 39:20 chosen by the carry out of bits
+19:0 between two sums formed in parallel. ``RES_FREQ`` bits 31:24, ``RES_GAIN`` bits 7:6 and ``RES_NBI``
 bits 31:26 read zero. Because the SFD match ends the SFD search, exactly one
 match per packet is taken and ``RES_FREQ`` holds the NCO increment that the
 front end applies through the STS.
