@@ -129,7 +129,8 @@ pnr: tools
 	  mkdir -p $(PNR_WORK)/$$unit; \
 	  sizes="$$($(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS))"; \
 	  echo "$$sizes" > $(PNR_WORK)/$$unit/sizes.txt; \
-	  git describe --always --abbrev=7 --dirty > $(PNR_WORK)/$$unit/revision.txt; \
+	  { git rev-parse --short=7 HEAD | tr -d '\n'; git diff --quiet HEAD -- rtl syn || echo -n -dirty; echo; } \
+	    > $(PNR_WORK)/$$unit/revision.txt; \
 	  echo "pnr: $$unit$${sizes:+ at $$sizes}, log in $(PNR_WORK)/$$unit/flow.log"; \
 	  TMPDIR=/tmp $(call PNR_FLOW,$$unit) > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "pnr: $$unit flow failed"; \
 	done
