@@ -5,10 +5,11 @@ set in_max 600
 set out_max 600
 set out_min 50
 
-# The minimum input delay is the launching flop of the neighbouring unit with
-# no wire after it: clock to QN of DFFHQNx1_ASAP7_75t_R, the fastest flop the
-# flow maps to, at its smallest table entry (5 ps clock slew, 0.72 fF) in
-# asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib, 32.2 ps falling.
+# The minimum input delay is the clock-to-QN delay of DFFHQNx1_ASAP7_75t_R,
+# the fastest flop that the flow maps to, as the launching flop of the
+# neighbouring unit with no wire after it. The value is the smallest falling
+# entry of its table in asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib (32.2 ps at
+# 5 ps clock slew and 0.72 fF).
 set in_min 32
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
