@@ -120,6 +120,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Make
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0 \
   REDUCED_SIZES=1
 PNR_PRINT = $(call PNR_FLOW,$(1)) print-$(2) | sed -n 's/^$(2): //p'
+# wrappers that exist only as layout pieces
+PNR_SRC := syn/cuwb_seg_comb_pp_piece.sv
 
 .PHONY: pnr pnr-report pnr-lint
 pnr: tools
@@ -127,12 +129,16 @@ pnr: tools
 	  mkdir -p $(PNR_WORK)/$$unit; \
 	  sizes="$$($(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS))"; \
 	  echo "$$sizes" > $(PNR_WORK)/$$unit/sizes.txt; \
+	  { git rev-parse --short=7 HEAD | tr -d '\n'; git diff --quiet HEAD -- rtl syn || echo -n -dirty; echo; } \
+	    > $(PNR_WORK)/$$unit/revision.txt; \
 	  echo "pnr: $$unit$${sizes:+ at $$sizes}, log in $(PNR_WORK)/$$unit/flow.log"; \
 	  TMPDIR=/tmp $(call PNR_FLOW,$$unit) > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "pnr: $$unit flow failed"; \
 	done
 	$(MAKE) --no-print-directory pnr-report
 
-# every corner of the routed design, then one table over the units
+# Every corner of the routed design is timed against syn/constraint.sdc, not
+# against the constraints the flow writes, which lose the latency of a virtual
+# clock after clock-tree synthesis. Then one table over the units.
 pnr-report:
 	@for unit in $(PNR_UNITS); do \
 	  res=$(PNR_WORK)/$$unit/results/asap7/cuwb/base; \
@@ -140,10 +146,10 @@ pnr-report:
 	  [ -f $(PNR_WORK)/$$unit/sizes.txt ] || $(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS) > $(PNR_WORK)/$$unit/sizes.txt; \
 	  WC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=WC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  BC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=BC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  ODB=$$res/6_final.odb SDC=$$res/6_final.sdc SPEF=$$res/6_final.spef \
+	  ODB=$$res/6_final.odb SDC=$(CURDIR)/syn/constraint.sdc SPEF=$$res/6_final.spef \
 	    openroad -no_init -exit syn/pnr_check.tcl > $(PNR_WORK)/$$unit/check.txt 2>&1 || true; \
 	done
-	python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
+	python3 syn/pnr_report.py --work $(PNR_WORK) --sdc syn/constraint.sdc $(PNR_UNITS)
 
 # every large unit and every piece at its layout sizes through both linters
 # and the elaboration checks
@@ -156,10 +162,10 @@ pnr-lint: tools
 	  set -- $$params; gen=""; \
 	  while [ $$# -ge 2 ]; do gen="$$gen -G$$1=$$2"; shift 2; done; \
 	  echo "pnr-lint: $$unit$$gen"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $$unit $$gen rtl/lint/cuwb.vlt rtl/lint/cuwb_unit.vlt -f $(RTL_F); \
-	  $(SLANG) -q --top $$unit $$gen -f $(RTL_F); \
+	  $(VERILATOR) --lint-only -Wall --top-module $$unit $$gen rtl/lint/cuwb.vlt rtl/lint/cuwb_unit.vlt -f $(RTL_F) $(PNR_SRC); \
+	  $(SLANG) -q --top $$unit $$gen -f $(RTL_F) $(PNR_SRC); \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/pnr-lint/$$unit.log -p "\
-	    read_slang -f $(RTL_F) --top $$unit $$gen; \
+	    read_slang -f $(RTL_F) $(PNR_SRC) --top $$unit $$gen; \
 	    hierarchy -check -top $$unit; \
 	    proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
