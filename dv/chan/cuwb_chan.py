@@ -38,6 +38,7 @@ REG_FP_CFG = 0x064
 REG_FP_CONS = 0x068
 REG_RX_TIMEOUT = 0x06C
 REG_NBI_CFG = 0x070
+REG_FP_EDGE = 0x078
 REG_PRE_CODE0 = 0x080
 REG_SFD_PAT0 = 0x0A0
 
@@ -94,6 +95,7 @@ DEFAULTS = {
     "code_table": "",
     "code_file": "",
     "sfd_table": "",
+    "pulse_rolloff": PULSE_ROLLOFF,
 }
 
 # written only when a case sets one of their fields
@@ -105,6 +107,7 @@ OPTIONAL_REGS = {
     REG_FP_CFG: [("noise_factor", 0, 0xB0), ("peak_frac", 8, 0x04), ("quantile", 16, 32), ("run_len", 24, 1)],
     REG_FP_CONS: [("cons_taps", 0, 8), ("cons_pow", 8, 0x40), ("rel_frac", 16, 0x80)],
     REG_NBI_CFG: [("nbi_en", 0, 1), ("nbi_thr", 8, 96), ("nbi_mu", 16, 1)],
+    REG_FP_EDGE: [("edge_curv", 0, 223)],
 }
 
 
@@ -291,9 +294,9 @@ def packet_pulses(case, code, sfd, polarity, start_chip):
 
 # channel
 
-def pulse_shape(t_chips):
+def pulse_shape(t_chips, rolloff=PULSE_ROLLOFF):
     t = np.asarray(t_chips, dtype=float)
-    beta = PULSE_ROLLOFF
+    beta = rolloff
     denom = 1.0 - (2.0 * beta * t) ** 2
     singular = np.abs(denom) < 1e-9
     safe = np.where(singular, 1.0, denom)
@@ -330,9 +333,9 @@ def make_paths(case, rng):
     return delays, np.sqrt(np.array(powers)) * phases
 
 
-def response(offsets_samples, delays, gains):
+def response(offsets_samples, delays, gains, rolloff=PULSE_ROLLOFF):
     t = np.asarray(offsets_samples, dtype=float)[..., None] - delays
-    return np.sum(pulse_shape(t / 2.0) * gains, axis=-1)
+    return np.sum(pulse_shape(t / 2.0, rolloff) * gains, axis=-1)
 
 
 # pulses in blocks, each with the receiver sample nearest to every pulse
@@ -363,7 +366,7 @@ def receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
     if case["ppm"] == 0:
         train = np.zeros(samples, dtype=complex)
         np.add.at(train, 2 * pulse_chips, pulse_amps)
-        kernel = response(span, delays, gains)
+        kernel = response(span, delays, gains, case["pulse_rolloff"])
         full = np.convolve(train, kernel)
         shift = -span[0]
         out[:] = full[shift:shift + samples]
@@ -373,7 +376,7 @@ def receive(case, pulse_chips, pulse_amps, delays, gains, total_chips):
     for chips, amps, centre in pulse_blocks(pulse_chips, pulse_amps, ratio):
         index = centre[:, None] + span[None, :]
         offset = index * ratio - 2 * chips[:, None]
-        value = amps[:, None] * response(offset, delays, gains)
+        value = amps[:, None] * response(offset, delays, gains, case["pulse_rolloff"])
         add_samples(out, index, value, samples)
 
     # Bound to a name, so that numpy does not reuse the temporary and swap
@@ -518,7 +521,7 @@ def generate(case, seed=None):
 
     # a first-path SNR after STS correlation overrides the sample SNR
     total_pulses = sts_pulse_count(case)
-    fp_power = np.max(np.abs(response(np.round(delays[0]) + np.arange(-1, 2), delays, gains)) ** 2)
+    fp_power = np.max(np.abs(response(np.round(delays[0]) + np.arange(-1, 2), delays, gains, case["pulse_rolloff"])) ** 2)
     if "fp_snr_db" in case:
         noise_power = total_pulses * fp_power / 10 ** (case["fp_snr_db"] / 10)
     fp_snr_post = 10 * np.log10(total_pulses * fp_power / noise_power)
@@ -575,7 +578,7 @@ def generate(case, seed=None):
     peak_sample = (2 * rmarker + delays[strongest]) / ratio
     cir_base = int(np.floor(delays[0])) - 16
     taps = np.arange(cir_base, cir_base + 256)
-    per_pulse = scale * response(taps, delays, gains)
+    per_pulse = scale * response(taps, delays, gains, case["pulse_rolloff"])
     nonzero = int(np.count_nonzero(code))
 
     rx_timeout = (rmarker + case["rx_margin_chips"] + 255) // 256

@@ -72,6 +72,7 @@ enum Reg : int {
   REG_FP_CONS = 0x068,
   REG_RX_TIMEOUT = 0x06C,
   REG_NBI_CFG = 0x070,
+  REG_FP_EDGE = 0x078,
   REG_PRE_CODE0 = 0x080,
   REG_SFD_PAT0 = 0x0A0,
   REG_RES_FLAGS = 0x100,
@@ -168,6 +169,7 @@ struct Config {
   bool nbi_en = true;
   int nbi_thr = 96;
   int nbi_mu = 1;
+  int edge_curv = 223;
 
   int sym_smp() const { return 2 * code_len * spread; }
   int blk_chips() const { return 8 * code_len * spread; }

@@ -12,7 +12,8 @@ const std::map<int, uint32_t>& rw_masks() {
         {REG_NCO_START, 0xFFFFFF},   {REG_BIN_STEP, 0xFFFFFF},   {REG_SFD_CFG, 0x0FFFFF7F},
         {REG_STS_CFG, 0xFF01FF03},   {REG_STS_GAP, 0xFFFFF},     {REG_STS_OFFSET, 0xFFFFF},
         {REG_FE_CFG, 0xFFFFFF0F},    {REG_FP_CFG, 0x073FFFFF},   {REG_FP_CONS, 0xFFFFFF},
-        {REG_RX_TIMEOUT, 0xFFFFFF},  {REG_NBI_CFG, 0x7FF01},     {REG_CIR_SEL, 0x3D},
+        {REG_RX_TIMEOUT, 0xFFFFFF},  {REG_NBI_CFG, 0x7FF01},     {REG_FP_EDGE, 0x3FF},
+        {REG_CIR_SEL, 0x3D},
     };
     for (int w = 0; w < 8; ++w) m[REG_PRE_CODE0 + 4 * w] = 0xFFFFFFFF;
     for (int w = 0; w < 4; ++w) m[REG_SFD_PAT0 + 4 * w] = 0xFFFFFFFF;
@@ -37,6 +38,7 @@ RegFile::RegFile() {
   regs[REG_FP_CFG] = 0xB0 | (0x04 << 8) | (32 << 16) | (1 << 24);
   regs[REG_FP_CONS] = 8 | (0x40 << 8) | (0x80 << 16);
   regs[REG_NBI_CFG] = 1 | (96 << 8) | (1 << 16);
+  regs[REG_FP_EDGE] = 223;
 }
 
 void RegFile::write(int addr, uint32_t data) {
@@ -81,6 +83,7 @@ Config RegFile::config() const {
   c.nbi_en = field(reg(REG_NBI_CFG), 0, 0) != 0;
   c.nbi_thr = field(reg(REG_NBI_CFG), 15, 8);
   c.nbi_mu = field(reg(REG_NBI_CFG), 18, 16);
+  c.edge_curv = field(reg(REG_FP_EDGE), 9, 0);
   return c;
 }
 

@@ -177,8 +177,8 @@ FpEval FirstPath::evaluate() {
 
   // sub-tap interpolation on the logarithms
   // A neighbour missing at the span edge is set so that the parabola has the
-  // curvature of the pulse for a path on the tap, which makes den 223 there.
-  const int64_t pulse_curvature = 223;
+  // curvature of the pulse for a path on the tap, which makes den EDGE_CURV there.
+  const int64_t pulse_curvature = cfg_.edge_curv;
   int64_t lb = log_code(span_[j]);
   int64_t la = j == 0 ? 0 : log_code(span_[j - 1]);
   int64_t lc = j == length - 1 ? 0 : log_code(span_[j + 1]);

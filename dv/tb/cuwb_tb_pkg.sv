@@ -136,6 +136,7 @@ package cuwb_tb_pkg;
     regs.push_back(reg_spec(12'h068, "FP_CONS", ACCESS_RW, 1, 32'h0080_4008, 32'h00FF_FFFF));
     regs.push_back(reg_spec(12'h06C, "RX_TIMEOUT", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
     regs.push_back(reg_spec(12'h070, "NBI_CFG", ACCESS_RW, 1, 32'h0001_6001, 32'h0007_FF01));
+    regs.push_back(reg_spec(12'h078, "FP_EDGE", ACCESS_RW, 1, 32'h0000_00DF, 32'h0000_03FF));
     for (int w = 0; w < 8; w++)
       regs.push_back(reg_spec(12'(12'h080 + 4 * w), $sformatf("PRE_CODE%0d", w), ACCESS_RW, 0, 0, 32'hFFFF_FFFF));
     for (int w = 0; w < 4; w++)

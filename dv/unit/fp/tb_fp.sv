@@ -39,6 +39,7 @@ package tb_fp_pkg;
   localparam int REG_STS_OFFSET = 'h05C;
   localparam int REG_FP_CFG = 'h064;
   localparam int REG_FP_CONS = 'h068;
+  localparam int REG_FP_EDGE = 'h078;
 
   localparam int FP_NO_FP = 0;
   localparam int FP_INCONSISTENT = 1;
@@ -74,6 +75,7 @@ package tb_fp_pkg;
     int cons_taps = 8;
     int cons_pow = 'h40;
     int rel_frac = 'h80;
+    int edge_curv = 223;
 
     function int sym_smp();
       return 2 * code_len * spread;
@@ -109,6 +111,7 @@ package tb_fp_pkg;
       cuwb_model_cfg_write(REG_STS_OFFSET, sts_offset);
       cuwb_model_cfg_write(REG_FP_CFG, noise_factor | (peak_frac << 8) | (quantile << 16) | (run_len << 24));
       cuwb_model_cfg_write(REG_FP_CONS, cons_taps | (cons_pow << 8) | (rel_frac << 16));
+      cuwb_model_cfg_write(REG_FP_EDGE, edge_curv);
     endfunction
 
     function cfg_t make_cfg();
@@ -134,6 +137,7 @@ package tb_fp_pkg;
       cfg.run_len = 3'(run_len);
       cfg.cons_taps = 8'(cons_taps);
       cfg.cons_pow = 8'(cons_pow);
+      cfg.edge_curv = EDGE_CURV_W'(edge_curv);
       return cfg;
     endfunction
   endclass
@@ -951,7 +955,7 @@ module tb_fp;
   endfunction
 
   // position in 1/64 tap of a first path on edge tap 0 or 255
-  function automatic int edge_position(cir_shape shape, int tap, output bit clamped, output int offset);
+  function automatic int edge_position(cir_shape shape, int tap, int curvature, output bit clamped, output int offset);
     int la;
     int lb = log_code(shape.pow[tap]);
     int lc;
@@ -959,10 +963,10 @@ module tb_fp;
     int mag;
     if (tap == 0) begin
       lc = log_code(shape.pow[1]);
-      la = 2 * lb - lc - 223;
+      la = 2 * lb - lc - curvature;
     end else begin
       la = log_code(shape.pow[tap - 1]);
-      lc = 2 * lb - la - 223;
+      lc = 2 * lb - la - curvature;
     end
     clamped = la > lb || lc > lb;
     den = 2 * lb - la - lc;
@@ -989,7 +993,7 @@ module tb_fp;
     shape.noise(random, 2.0 ** random.range(8, 30));
     shape.pow[tap] = longint'(shape.mean * 1.0e4 * (1.0 + 0.2 * random.uniform()));
     shape.pow[inner] = shape.pow[tap] / ratio;
-    position = edge_position(shape, tap, clamped, offset);
+    position = edge_position(shape, tap, cfg.edge_curv, clamped, offset);
     sb.check(clamped == expect_clamp && offset > 0 && (tap == 0) == (position == 0),
              $sformatf("edge setup: tap %0d clamped %0d offset %0d position %0d", tap, clamped, offset, position));
 
