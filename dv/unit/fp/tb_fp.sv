@@ -979,7 +979,8 @@ module tb_fp;
   // A strong path on an edge tap with its inner neighbour 1/ratio of it. A
   // ratio of 5 puts the missing neighbour between the two taps, 40 puts it
   // above the edge tap.
-  task automatic edge_case(string name, int unsigned seed, int tap, int ratio, bit expect_clamp);
+  task automatic edge_case(string name, int unsigned seed, int tap, int ratio, bit expect_clamp,
+                           int curvature = 223);
     fp_schedule plan = new();
     fp_config cfg = new();
     cir_shape shape;
@@ -987,6 +988,7 @@ module tb_fp;
     int position;
     int offset;
     bit clamped;
+    cfg.edge_curv = curvature;
     start(name, seed, cfg);
 
     shape = new(NTAP);
@@ -1034,6 +1036,10 @@ module tb_fp;
     edge_case("edge_clamp_tap0", seed + 12, 0, 40, 1'b1);
     edge_case("edge_inside_tap255", seed + 13, NTAP - 1, 5, 1'b0);
     edge_case("edge_clamp_tap255", seed + 14, NTAP - 1, 40, 1'b1);
+
+    // the same with the curvature of a roll-off of 0.5
+    edge_case("edge_curv_tap0", seed + 15, 0, 5, 1'b0, 189);
+    edge_case("edge_curv_tap255", seed + 16, NTAP - 1, 5, 1'b0, 189);
 
     // freeze at the match and the wait for a pass
     for (int k = 0; k < 9; k++) freeze_case($sformatf("freeze_%0d", k), seed + 20 + k, k);
