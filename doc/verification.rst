@@ -37,7 +37,7 @@ with ``N passed, N failed``.
      - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse
    * - ``cuwb_fp``
      - ``make test-unit-fp``
-     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, a weak path ahead of the peak, noise only
+     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only
    * - Register header
      - part of ``make test-top``
      - ``sw/cuwb_regs.h`` against the register map and against values read back through APB
@@ -90,6 +90,16 @@ first path from a pass that ends just before the SFD or leave out one still
 running at the match. Where the preamble
 meets the limit of the interface specification, the scoreboard also checks
 ``RES_FREQ`` against the channel's offset within the tolerance given there.
+
+Two cases send a raised-cosine pulse of roll-off 0.5 instead of 0.8, with
+``EDGE_CURV`` set to 189 as ``dv/chan/pulse_curvature.py`` computes it from
+that pulse, and place the first path on tap 0
+(``los_l31_d4_roll05_win_first``) and on tap 255
+(``los_l31_d4_roll05_win_last``). On these two packets the model driver
+places the first path 0.07 ns from the truth with the reset value 223 and
+0.02 ns with 189. A roll-off of 0.3 does not suit these cases, because at the
+reset ``PEAK_FRAC`` the preamble search takes a sidelobe of that pulse three
+taps ahead of the path as the first path.
 
 Three cases take the short-SFD limit of the preamble first path. Each SFD
 starts exactly at the end of a block, and the confirmed lag ``q`` is 59. The
@@ -205,6 +215,23 @@ directed cases, into ``build/tb/soak`` (``<BUILD>/tb/soak`` when ``BUILD``
 is set), and also counts the packets drawn with an offset
 (``make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376``).
 
+Case seeds
+----------
+
+``make test-seeds`` runs directed cases again with other case seeds, outside
+CI. Each case named in ``TB_SEED_CASES`` runs ``TB_SEED_COUNT`` times from
+seed ``TB_SEED_FIRST`` on, as a copy of its case file in which only the seed
+line changes, into ``build/tb/seeds/<case>_seed<N>``. The seed draws the
+channel, the noise, the packet start, the testbench agents and the initial
+state. The target prints a pass or fail line per seed and the totals, and
+fails when any seed fails. A failing seed is copied to
+``dv/tests/cases/<case>_seed<N>.txt``, so ``make test-top`` runs it from then
+on.
+
+.. code-block:: text
+
+   make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout" TB_SEED_FIRST=31001 TB_SEED_COUNT=50
+
 Features at the top level
 -------------------------
 
@@ -297,8 +324,8 @@ run through the same testbench.
    * - Weak first path 30 ns ahead of the peak
      - ``mp_l31_d4_weak_fp30``, ``mp_l127_d1_weak_fp30``
      - model, truth
-   * - Sub-tap interpolation, edge-tap rule
-     - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``
+   * - Sub-tap interpolation, edge-tap rule, ``EDGE_CURV``
+     - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``, ``los_l31_d4_roll05_win_first``, ``los_l31_d4_roll05_win_last``
      - model, truth
    * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``
      - ``mp_l31_d4_early_energy``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases

@@ -64,7 +64,7 @@ TB_FLAGS := $(TB_BUILD)/vflags
 # the draw budget, so that make coverage can tell whose data it finds.
 TB_STAMP = { cat $(TB_BUILD)/build-id; cat $(1) $(TB_CHAN_SRC) | md5sum; echo "budget $(TB_RAND_BUDGET)"; }
 
-.PHONY: tb-build test-top test-rand test-xinit tb-force
+.PHONY: tb-build test-top test-rand test-xinit test-seeds tb-force
 
 tb-build: $(TB_BIN)
 
@@ -85,28 +85,34 @@ $(TB_BIN): $(TB_DEPS) $(TB_MODEL_SRC)
 	@md5sum < $(TB_BIN) | cut -d' ' -f1 > $(TB_BUILD)/build-id
 
 # A case that cannot generate, build or finish is recorded as failed, so the
-# summary below still counts it.
+# summary below still counts it. The recipe takes the case file, the run
+# folder and the case name from the shell variables file, dir and name.
+define TB_CASE_RUN
+seed=$$(awk '$$1 == "seed" { print $$2 }' $$file); \
+if [ ! -x $(TB_BIN) ]; then \
+  echo "FAIL $$name seed $$seed: testbench not built" > $$dir/result; \
+elif ! $(TB_PYTHON) $(TB_ROOT)/dv/chan/cuwb_chan.py $$file $$dir/stim > $$dir/chan.log 2>&1; then \
+  echo "FAIL $$name seed $$seed: channel model failed" > $$dir/result; \
+else \
+  $(call TB_STAMP,$$file) > $$dir/stamp; \
+  $(TB_BIN) +case=$$file +stim=$$dir/stim +name=$$name +seed=$$seed +reg_dump=$$dir/regs_dump.txt \
+    +verilator+seed+$(or $(TB_INIT_SEED),$$seed) +verilator+rand+reset+2 +verilator+coverage+file+$$dir/coverage.dat \
+    > $$dir/sim.log 2>&1 || true; \
+  if grep -q '^RESULT PASS' $$dir/sim.log; then \
+    grep '^RESULT' $$dir/sim.log | sed 's/^RESULT //' > $$dir/result; \
+  else \
+    { grep '^RESULT' $$dir/sim.log | sed 's/^RESULT //' | grep . \
+      || echo "FAIL $$name seed $$seed: simulation ended without a result"; } > $$dir/result; \
+  fi; \
+fi; \
+cat $$dir/result; \
+grep -m 12 -E '^(MISMATCH|ERROR|%Error|%Fatal)' $$dir/sim.log 2>/dev/null || true
+endef
+
 $(TB_RUN)/%/result: $(TB_ROOT)/dv/tests/cases/%.txt tb-force
 	@rm -rf $(TB_RUN)/$* && mkdir -p $(TB_RUN)/$*
-	@seed=$$(awk '$$1 == "seed" { print $$2 }' $<); \
-	if [ ! -x $(TB_BIN) ]; then \
-	  echo "FAIL $* seed $$seed: testbench not built" > $@; \
-	elif ! $(TB_PYTHON) $(TB_ROOT)/dv/chan/cuwb_chan.py $< $(TB_RUN)/$*/stim > $(TB_RUN)/$*/chan.log 2>&1; then \
-	  echo "FAIL $* seed $$seed: channel model failed" > $@; \
-	else \
-	  $(call TB_STAMP,$<) > $(TB_RUN)/$*/stamp; \
-	  $(TB_BIN) +case=$< +stim=$(TB_RUN)/$*/stim +name=$* +seed=$$seed +reg_dump=$(TB_RUN)/$*/regs_dump.txt \
-	    +verilator+seed+$(or $(TB_INIT_SEED),$$seed) +verilator+rand+reset+2 +verilator+coverage+file+$(TB_RUN)/$*/coverage.dat \
-	    > $(TB_RUN)/$*/sim.log 2>&1 || true; \
-	  if grep -q '^RESULT PASS' $(TB_RUN)/$*/sim.log; then \
-	    grep '^RESULT' $(TB_RUN)/$*/sim.log | sed 's/^RESULT //' > $@; \
-	  else \
-	    { grep '^RESULT' $(TB_RUN)/$*/sim.log | sed 's/^RESULT //' | grep . \
-	      || echo "FAIL $* seed $$seed: simulation ended without a result"; } > $@; \
-	  fi; \
-	fi; \
-	cat $@; \
-	grep -m 12 -E '^(MISMATCH|ERROR|%Error|%Fatal)' $(TB_RUN)/$*/sim.log 2>/dev/null || true
+	@file=$<; dir=$(TB_RUN)/$*; name=$*; \
+	$(TB_CASE_RUN)
 
 # The solver behind randomize() is z3, so a run without it fails.
 $(TB_RUN)/rand_%/result: tb-force
@@ -207,5 +213,51 @@ test-xinit:
 	  done; \
 	done; \
 	[ $$known -eq 0 ] || echo "$$known listed in the known issues"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# one or more directed cases over a range of case seeds, outside CI
+# (make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout" TB_SEED_FIRST=31001 TB_SEED_COUNT=50)
+# Every seed runs a copy of the case file with only its seed line changed. A
+# seed that fails is copied to dv/tests/cases as <case>_seed<N>.txt, so that
+# make test-top runs it from then on.
+TB_SEED_CASES ?=
+TB_SEED_FIRST ?= 31001
+TB_SEED_COUNT ?= 25
+TB_SEED_LIST := $(shell seq $(TB_SEED_FIRST) $$(( $(TB_SEED_FIRST) + $(TB_SEED_COUNT) - 1 )))
+TB_SEED_NAMES := $(foreach name,$(TB_SEED_CASES),$(addprefix $(name)_seed,$(TB_SEED_LIST)))
+TB_SEED_RUN := $(TB_BUILD)/seeds
+
+$(TB_SEED_RUN)/%/result: tb-force
+	@rm -rf $(TB_SEED_RUN)/$* && mkdir -p $(TB_SEED_RUN)/$*
+	@name=$*; dir=$(TB_SEED_RUN)/$*; file=$$dir/case.txt; \
+	base=$(TB_ROOT)/dv/tests/cases/$${name%_seed*}.txt; \
+	if [ ! -f $$base ]; then \
+	  echo "FAIL $$name: no case file $${name%_seed*}.txt" | tee $$dir/result; \
+	else \
+	  awk -v seed=$${name##*_seed} '$$1 == "seed" { $$0 = "seed " seed; found = 1 } { print } \
+	    END { if (!found) print "seed " seed }' $$base > $$file; \
+	  $(TB_CASE_RUN); \
+	fi
+
+test-seeds:
+	@[ -n "$(TB_SEED_CASES)" ] || { echo "TB_SEED_CASES names no case"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk tb-build || true
+	@rm -rf $(TB_SEED_RUN)
+	@$(MAKE) --no-print-directory -f $(TB_ROOT)/dv/tb/tb.mk -j $(TB_JOBS) \
+	  $(addprefix $(TB_SEED_RUN)/,$(addsuffix /result,$(TB_SEED_NAMES))) > $(TB_BUILD)/seeds.log 2>&1 || true
+	@passed=0; failed=0; \
+	for name in $(TB_SEED_NAMES); do \
+	  if grep -q '^PASS' $(TB_SEED_RUN)/$$name/result 2>/dev/null; then \
+	    passed=$$((passed + 1)); echo "pass $$name"; \
+	  else \
+	    failed=$$((failed + 1)); echo "fail $$name: $$(head -1 $(TB_SEED_RUN)/$$name/result 2>/dev/null)"; \
+	    kept=$(TB_ROOT)/dv/tests/cases/$$name.txt; \
+	    if [ -f $(TB_SEED_RUN)/$$name/case.txt ] && [ ! -f $$kept ]; then \
+	      cp $(TB_SEED_RUN)/$$name/case.txt $$kept; echo "  kept as dv/tests/cases/$$name.txt"; \
+	    fi; \
+	  fi; \
+	done; \
+	echo "seeds $(TB_SEED_FIRST) to $(lastword $(TB_SEED_LIST)) of $(TB_SEED_CASES)"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
