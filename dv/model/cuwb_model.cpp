@@ -45,6 +45,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
   events = 0;
   cnt_false_det = 0;
   cnt_sfd_to = 0;
+  cnt_pre_loss = 0;
   confirm_cycle = -1;
   done_cycle = -1;
   end_cycle = -1;
@@ -113,7 +114,10 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     if (acq_evt.false_det) cnt_false_det = std::min(cnt_false_det + 1, 65535);
     if (sfd_evt.match && !(events & EV_SFD_MATCH)) captured.freq = acq_evt.freq;
     if (sfd_evt.match) events |= EV_SFD_MATCH;
-    if (sfd_evt.timeout) {
+    if (sfd_evt.timeout && sfd_evt.loss) {
+      events |= EV_PRE_LOSS;
+      cnt_pre_loss = std::min(cnt_pre_loss + 1, 65535);
+    } else if (sfd_evt.timeout) {
       events |= EV_SFD_TIMEOUT;
       cnt_sfd_to = std::min(cnt_sfd_to + 1, 65535);
     }
@@ -198,6 +202,8 @@ uint32_t Model::reg(int addr) const {
       return uint32_t(cnt_false_det);
     case REG_CNT_SFD_TO:
       return uint32_t(cnt_sfd_to);
+    case REG_CNT_PRE_LOSS:
+      return uint32_t(cnt_pre_loss);
     default:
       break;
   }
@@ -282,6 +288,8 @@ int64_t Model::scalar(int index) const {
       return feed.late;
     case CUWB_SCALAR_SFD_TIMEOUTS:
       return sfd.timeouts;
+    case CUWB_SCALAR_PRE_LOSSES:
+      return sfd.losses;
     case CUWB_SCALAR_FALSE_DETS:
       return cnt_false_det;
     case CUWB_SCALAR_NOTCH_PAIR:

@@ -95,7 +95,8 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_TRACE_BLOCK 2     // index pass: 0 block, 1 pass start, 2 peak lag, 3 peak power, 4 off-peak sum,
                                // 5 det, 6 evaluated, 7 outcome, 8 symbol count, 9 qualified, 10 metric,
                                // 11 candidate window lag or -1, 12 candidate test
-#define CUWB_TRACE_SYMBOL 3    // index symbol: 0 number, 1 start, 2 re, 3 im, 4 cycle, 5 match, 6 lhs, 7 rhs
+#define CUWB_TRACE_SYMBOL 3    // index symbol: 0 number, 1 start, 2 re, 3 im, 4 cycle, 5 match, 6 lhs, 7 rhs,
+                               // 8 lost, 9 loss count
 #define CUWB_TRACE_PASS 4      // index pass: 0 block
 #define CUWB_TRACE_PRE_FP 5    // index preamble evaluation: 0 cycle of the last tap, 1 tap or -1 for none, 2 block end sample
 #define CUWB_TRACE_FREEZE 6    // index 0 if frozen: 0 freeze cycle, 1 tap F, 2 F from a pass result
@@ -125,7 +126,8 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_SCALAR_FALSE_DETS 13
 #define CUWB_SCALAR_NOTCH_PAIR 14
 #define CUWB_SCALAR_NOTCH_FREQ 15
-#define CUWB_SCALAR_COUNT 16
+#define CUWB_SCALAR_PRE_LOSSES 16
+#define CUWB_SCALAR_COUNT 17
 
 // acq result fields
 #define CUWB_ACQ_PEAK_LAG 0

@@ -47,6 +47,7 @@ enum Event : uint32_t {
   EV_ABORTED = 1u << 8,
   EV_PRE_CONFIRM = 1u << 9,
   EV_SFD_MATCH = 1u << 10,
+  EV_PRE_LOSS = 1u << 11,
 };
 
 // register offsets
@@ -59,6 +60,7 @@ enum Reg : int {
   REG_IRQ_EN = 0x014,
   REG_CNT_FALSE_DET = 0x020,
   REG_CNT_SFD_TO = 0x024,
+  REG_CNT_PRE_LOSS = 0x028,
   REG_PRE_CFG = 0x040,
   REG_ACQ_CFG = 0x044,
   REG_NCO_START = 0x048,
@@ -72,6 +74,7 @@ enum Reg : int {
   REG_FP_CONS = 0x068,
   REG_RX_TIMEOUT = 0x06C,
   REG_NBI_CFG = 0x070,
+  REG_SFD_LOSS = 0x074,
   REG_FP_EDGE = 0x078,
   REG_PRE_CODE0 = 0x080,
   REG_SFD_PAT0 = 0x0A0,
@@ -150,6 +153,9 @@ struct Config {
   std::array<int, SFD_MAX> sfd_pat{};
   int sfd_thr = 0x80;
   int sfd_timeout = 256;
+  int loss_frac = 0x60;
+  int loss_count = 8;
+  int ref_shift = 2;
   int seg_count = 1;
   int seg_len = 16;
   uint32_t gap = 0;

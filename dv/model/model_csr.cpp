@@ -8,11 +8,12 @@ namespace {
 const std::map<int, uint32_t>& rw_masks() {
   static const std::map<int, uint32_t> masks = [] {
     std::map<int, uint32_t> m = {
-        {REG_IRQ_EN, 0x7FF},         {REG_PRE_CFG, 0x1F7F},      {REG_ACQ_CFG, 0xFFFFFF},
+        {REG_IRQ_EN, 0xFFF},         {REG_PRE_CFG, 0x1F7F},      {REG_ACQ_CFG, 0xFFFFFF},
         {REG_NCO_START, 0xFFFFFF},   {REG_BIN_STEP, 0xFFFFFF},   {REG_SFD_CFG, 0x0FFFFF7F},
         {REG_STS_CFG, 0xFF01FF03},   {REG_STS_GAP, 0xFFFFF},     {REG_STS_OFFSET, 0xFFFFF},
         {REG_FE_CFG, 0xFFFFFF0F},    {REG_FP_CFG, 0x073FFFFF},   {REG_FP_CONS, 0xFFFFFF},
-        {REG_RX_TIMEOUT, 0xFFFFFF},  {REG_NBI_CFG, 0x7FF01},     {REG_FP_EDGE, 0x3FF},
+        {REG_RX_TIMEOUT, 0xFFFFFF},  {REG_NBI_CFG, 0x7FF01},     {REG_SFD_LOSS, 0x3FFFF},
+        {REG_FP_EDGE, 0x3FF},
         {REG_CIR_SEL, 0x3D},
     };
     for (int w = 0; w < 8; ++w) m[REG_PRE_CODE0 + 4 * w] = 0xFFFFFFFF;
@@ -38,6 +39,7 @@ RegFile::RegFile() {
   regs[REG_FP_CFG] = 0xB0 | (0x04 << 8) | (32 << 16) | (1 << 24);
   regs[REG_FP_CONS] = 8 | (0x40 << 8) | (0x80 << 16);
   regs[REG_NBI_CFG] = 1 | (96 << 8) | (1 << 16);
+  regs[REG_SFD_LOSS] = 0x60 | (8 << 8) | (2 << 16);
   regs[REG_FP_EDGE] = 223;
 }
 
@@ -63,6 +65,9 @@ Config RegFile::config() const {
   c.sfd_len = field(reg(REG_SFD_CFG), 6, 0);
   c.sfd_thr = field(reg(REG_SFD_CFG), 15, 8);
   c.sfd_timeout = field(reg(REG_SFD_CFG), 27, 16);
+  c.loss_frac = field(reg(REG_SFD_LOSS), 7, 0);
+  c.loss_count = field(reg(REG_SFD_LOSS), 15, 8);
+  c.ref_shift = field(reg(REG_SFD_LOSS), 17, 16);
   for (int e = 0; e < SFD_MAX; ++e) c.sfd_pat[e] = field(reg(REG_SFD_PAT0 + 4 * (e / 16)), 2 * (e % 16) + 1, 2 * (e % 16));
   c.seg_count = field(reg(REG_STS_CFG), 1, 0) + 1;
   c.seg_len = field(reg(REG_STS_CFG), 16, 8);

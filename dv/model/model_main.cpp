@@ -26,7 +26,7 @@ const RegName RESULT_REGS[] = {
     {REG_RES_PHASE0 + 4, "RES_PHASE1"}, {REG_RES_PHASE0 + 8, "RES_PHASE2"}, {REG_RES_PHASE0 + 12, "RES_PHASE3"},
     {REG_RES_BLANK0, "RES_BLANK0"}, {REG_RES_BLANK0 + 4, "RES_BLANK1"}, {REG_RES_BLANK0 + 8, "RES_BLANK2"},
     {REG_RES_BLANK0 + 12, "RES_BLANK3"}, {REG_RES_NBI, "RES_NBI"}, {REG_CNT_FALSE_DET, "CNT_FALSE_DET"},
-    {REG_CNT_SFD_TO, "CNT_SFD_TO"},
+    {REG_CNT_SFD_TO, "CNT_SFD_TO"}, {REG_CNT_PRE_LOSS, "CNT_PRE_LOSS"},
 };
 
 void usage() {
@@ -62,8 +62,9 @@ void print_trace(const Model& m, bool full) {
   std::printf("pulses consumed %lld delivered %lld late %lld frac_sum %llu frac_rmarker %u\n",
               (long long)m.feed.consumed, (long long)m.feed.delivered, (long long)m.feed.late,
               (unsigned long long)m.feed.frac_sum, m.feed.frac_rmarker);
-  std::printf("blocks %zu symbols %zu passes %zu sfd timeouts %d false detections %d\n", m.acq.blocks.size(),
-              m.sfd.symbols.size(), m.sfd.pass_blocks.size(), m.sfd.timeouts, m.cnt_false_det);
+  std::printf("blocks %zu symbols %zu passes %zu sfd timeouts %d preamble losses %d false detections %d\n",
+              m.acq.blocks.size(), m.sfd.symbols.size(), m.sfd.pass_blocks.size(), m.sfd.timeouts, m.sfd.losses,
+              m.cnt_false_det);
   std::printf("done cycle %lld end cycle %lld\n", (long long)m.done_cycle, (long long)m.end_cycle);
   std::printf("notch windows %zu enabled from pair %lld frequency %lld\n", m.fe.notch.windows.size(),
               (long long)m.fe.notch.enable_pair, (long long)m.fe.notch.freq_detected);
@@ -85,10 +86,11 @@ void print_trace(const Model& m, bool full) {
     std::printf("\n");
   }
 
-  std::printf("\n# symbols: number start re im cycle match lhs rhs\n");
+  std::printf("\n# symbols: number start re im cycle match lhs rhs lost loss_count\n");
   for (const SymbolTrace& s : m.sfd.symbols)
-    std::printf("symbol %d %u %lld %lld %lld %d %lld %lld\n", s.index, s.start, (long long)s.val.re,
-                (long long)s.val.im, (long long)s.cycle, s.match, (long long)s.lhs, (long long)s.rhs);
+    std::printf("symbol %d %u %lld %lld %lld %d %lld %lld %d %d\n", s.index, s.start, (long long)s.val.re,
+                (long long)s.val.im, (long long)s.cycle, s.match, (long long)s.lhs, (long long)s.rhs, s.lost,
+                s.loss_count);
 
   std::printf("\n# preamble passes and first paths\n");
   for (int64_t block : m.sfd.pass_blocks) std::printf("pass block %lld\n", (long long)block);

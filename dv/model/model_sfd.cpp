@@ -6,12 +6,6 @@ namespace cuwb {
 
 namespace {
 
-int64_t magnitude(const Cplx& z) {
-  int64_t a = std::max(std::llabs(z.re), std::llabs(z.im));
-  int64_t b = std::min(std::llabs(z.re), std::llabs(z.im));
-  return std::max(a, a - (a >> 3) + (b >> 1));
-}
-
 int bit_length(uint64_t value) {
   int bits = 0;
   while (value != 0) {
@@ -36,6 +30,8 @@ void Sfd::arm(const Config& config, const ChipRecord* record) {
   next_start_ = 0;
   sym_index_ = 0;
   values_.clear();
+  ref_ = Cplx();
+  loss_count_ = 0;
   decided_ = false;
   passes_ = 0;
   in_pass_ = false;
@@ -51,63 +47,80 @@ void Sfd::arm(const Config& config, const ChipRecord* record) {
   match_cycle = -1;
   rmarker = 0;
   timeouts = 0;
+  losses = 0;
+}
+
+// The symbol that has just left the window is tested against the reference
+// before it may enter it, so the SFD never counts towards a loss while the
+// window is aligned with it.
+void Sfd::update_reference(const Cplx& u, SymbolTrace& trace) {
+  int s = std::max(1, cfg_.ref_shift);
+  int w = std::max(0, bit_length(uint64_t(ones(ref_.re) | ones(ref_.im))) - 11);
+  Cplx r{ref_.re >> w, ref_.im >> w};
+  Cplx y{clamp(u.re >> w, -2048, 2047), clamp(u.im >> w, -2048, 2047)};
+  int64_t projection = y.re * r.re + y.im * r.im;
+  int64_t energy = r.re * r.re + r.im * r.im;
+  bool lost = (int64_t(1) << (8 + s)) * projection < int64_t(cfg_.loss_frac) * energy;
+  trace.lost = lost;
+  if (lost) {
+    loss_count_ = std::min(loss_count_ + 1, 255);
+    return;
+  }
+  loss_count_ = std::max(loss_count_ - 1, 0);
+  ref_.re = ref_.re - (ref_.re >> s) + u.re;
+  ref_.im = ref_.im - (ref_.im >> s) + u.im;
+  check_signed(ref_.re, 20, "preamble reference");
+  check_signed(ref_.im, 20, "preamble reference");
 }
 
 bool Sfd::decide(int j, SymbolTrace& trace) {
   int k = cfg_.sfd_len;
-  Cplx plus, minus, window, total;
-  uint64_t mag_sum = 0;
+  int s = std::max(1, cfg_.ref_shift);
+  Cplx plus, minus, zero;
   int64_t n_plus = 0;
   int64_t n_minus = 0;
   for (int i = 0; i < k; ++i) {
-    int s = tern_value(cfg_.sfd_pat[i]);
-    n_plus += s > 0;
-    n_minus += s < 0;
+    int element = tern_value(cfg_.sfd_pat[i]);
+    n_plus += element > 0;
+    n_minus += element < 0;
     int index = j - k + 1 + i;
     if (index < 1) continue;
     const Cplx& v = values_[index - 1];
-    if (s > 0) {
-      plus.re += v.re;
-      plus.im += v.im;
-    } else if (s < 0) {
-      minus.re -= v.re;
-      minus.im -= v.im;
-    }
-    mag_sum += uint64_t(magnitude(v));
-    window.re += v.re;
-    window.im += v.im;
+    Cplx& sum = element > 0 ? plus : (element < 0 ? minus : zero);
+    sum.re += v.re;
+    sum.im += v.im;
   }
-  for (int index = 1; index <= j; ++index) {
-    total.re += values_[index - 1].re;
-    total.im += values_[index - 1].im;
-  }
-  Cplx ref{total.re - window.re, total.im - window.im};
+  minus.re = -minus.re;
+  minus.im = -minus.im;
+  Cplx corr{plus.re + minus.re - zero.re, plus.im + minus.im - zero.im};
 
-  int sc = std::max(0, bit_length(mag_sum) - 11);
-  int64_t mag_scaled = int64_t(mag_sum >> sc);
-  Cplx plus_scaled{plus.re >> sc, plus.im >> sc};
-  Cplx minus_scaled{minus.re >> sc, minus.im >> sc};
-  int sr = std::max(0, bit_length(uint64_t(ones(ref.re) | ones(ref.im))) - 11);
-  Cplx r{ref.re >> sr, ref.im >> sr};
+  // one scale for the reference and the three window sums
+  uint64_t bits = 0;
+  for (const Cplx* z : {&ref_, &corr, &plus, &minus}) bits |= uint64_t(ones(z->re)) | uint64_t(ones(z->im));
+  int t = std::max(0, bit_length(bits) - 11);
+  Cplx r{ref_.re >> t, ref_.im >> t};
+  Cplx c{corr.re >> t, corr.im >> t};
+  Cplx a{plus.re >> t, plus.im >> t};
+  Cplx b{minus.re >> t, minus.im >> t};
 
-  // Correlation test, then each pattern class. A class of three or more
-  // elements needs half its share of the threshold, a smaller one only the
-  // sign of its projection, because a sum of one or two symbols is too noisy.
-  int64_t lhs_plus = plus_scaled.re * r.re + plus_scaled.im * r.im;
-  int64_t lhs_minus = minus_scaled.re * r.re + minus_scaled.im * r.im;
-  int64_t lhs = lhs_plus + lhs_minus;
-  int64_t rhs = int64_t(cfg_.sfd_thr) * mag_scaled * magnitude(r);
+  int64_t lhs = c.re * r.re + c.im * r.im;
+  int64_t lhs_plus = a.re * r.re + a.im * r.im;
+  int64_t lhs_minus = b.re * r.re + b.im * r.im;
+  int64_t energy = r.re * r.re + r.im * r.im;
   int64_t n = n_plus + n_minus;
+  int64_t thr = cfg_.sfd_thr;
+
+  // A class of one or two elements only needs the sign of its projection,
+  // because a sum of so few symbols is too noisy for a share.
   auto class_ok = [&](int64_t count, int64_t projection) {
     if (count == 0) return true;
     if (count <= 2) return projection > 0;
-    return 512 * n * projection > count * rhs;
+    return (int64_t(1) << (9 + s)) * projection > thr * count * energy;
   };
-  bool plus_ok = class_ok(n_plus, lhs_plus);
-  bool minus_ok = class_ok(n_minus, lhs_minus);
-  trace.lhs = lhs;
-  trace.rhs = rhs;
-  return 256 * lhs > rhs && plus_ok && minus_ok;
+  bool corr_ok = (int64_t(1) << (8 + s)) * lhs > thr * n * energy;
+  trace.lhs = (int64_t(1) << (8 + s)) * lhs;
+  trace.rhs = thr * n * energy;
+  return n > 0 && corr_ok && class_ok(n_plus, lhs_plus) && class_ok(n_minus, lhs_minus);
 }
 
 void Sfd::despread(int64_t t, uint32_t chip) {
@@ -141,6 +154,8 @@ void Sfd::despread(int64_t t, uint32_t chip) {
     trace.start = out.start;
     trace.val = value;
     trace.cycle = t;
+    if (sym_index_ > cfg_.sfd_len) update_reference(values_[sym_index_ - cfg_.sfd_len - 1], trace);
+    trace.loss_count = loss_count_;
     trace.match = decide(sym_index_, trace);
     symbols.push_back(trace);
 
@@ -148,6 +163,10 @@ void Sfd::despread(int64_t t, uint32_t chip) {
       SfdEvt& evt = events_[t + 58];
       evt.match = true;
       evt.rmarker = uint32_t(zext(uint64_t(next_start_ + n_), SIDX_W));
+      decided_ = true;
+    } else if (cfg_.loss_count != 0 && loss_count_ >= cfg_.loss_count) {
+      events_[t + 58].timeout = true;
+      events_[t + 58].loss = true;
       decided_ = true;
     } else if (sym_index_ >= cfg_.sfd_timeout) {
       events_[t + 58].timeout = true;
@@ -184,8 +203,14 @@ void Sfd::cycle(int64_t t, const Smp& smp, const BlkBeat& blk, const AcqEvt& acq
     rmarker = now.rmarker;
   } else if (now.timeout && state_ == SEARCH) {
     state_ = WAIT;
-    ++timeouts;
+    if (now.loss) {
+      ++losses;
+    } else {
+      ++timeouts;
+    }
     values_.clear();
+    ref_ = Cplx();
+    loss_count_ = 0;
     sym_index_ = 0;
     passes_ = 0;
     decided_ = false;
@@ -201,6 +226,8 @@ void Sfd::cycle(int64_t t, const Smp& smp, const BlkBeat& blk, const AcqEvt& acq
     next_start_ = start;
     sym_index_ = 0;
     values_.clear();
+    ref_ = Cplx();
+    loss_count_ = 0;
     decided_ = false;
     state_ = SEARCH;
   } else if (state_ == SEARCH && t > confirm_cycle_ && smp.valid) {

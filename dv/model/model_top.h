@@ -53,6 +53,7 @@ class Model {
   uint32_t events = 0;
   int cnt_false_det = 0;
   int cnt_sfd_to = 0;
+  int cnt_pre_loss = 0;
   int phase = 0;
   int64_t t0 = 0;
   int64_t confirm_cycle = -1;

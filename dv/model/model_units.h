@@ -317,6 +317,7 @@ class Acq {
 struct SfdEvt {
   bool match = false;
   bool timeout = false;
+  bool loss = false;
   uint32_t rmarker = 0;
 };
 
@@ -336,6 +337,8 @@ struct SymbolTrace {
   bool match = false;
   int64_t lhs = 0;
   int64_t rhs = 0;
+  bool lost = false;
+  int loss_count = 0;
 };
 
 class Sfd {
@@ -354,10 +357,12 @@ class Sfd {
   int64_t match_cycle = -1;
   uint32_t rmarker = 0;
   int timeouts = 0;
+  int losses = 0;
 
  private:
   enum State { IDLE, WAIT, SEARCH, FINISH };
   void despread(int64_t t, uint32_t chip);
+  void update_reference(const Cplx& u, SymbolTrace& trace);
   bool decide(int j, SymbolTrace& trace);
 
   Config cfg_;
@@ -369,6 +374,8 @@ class Sfd {
   int64_t next_start_ = 0;
   int sym_index_ = 0;
   std::vector<Cplx> values_;
+  Cplx ref_;
+  int loss_count_ = 0;
   int passes_ = 0;
   bool in_pass_ = false;
   int pass_lag_ = 0;

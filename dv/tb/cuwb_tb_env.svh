@@ -181,7 +181,7 @@ class tb_env;
 
     apb.read(REG_EVENTS, events);
     sb.check($sformatf("EVENTS after %s", tc.first_packet), expected,
-             events & ~(EV_PRE_CONFIRM | EV_SFD_MATCH | EV_SFD_TIMEOUT));
+             events & ~(EV_PRE_CONFIRM | EV_SFD_MATCH | EV_SFD_TIMEOUT | EV_PRE_LOSS));
     apb.read(REG_STATUS, status);
     sb.check("STATUS BUSY, PHASE and RESULT_VALID after the error", 0, status & 32'h4F);
     if (tc.first_packet == "underrun") cov.ended(END_UNDERRUN);
@@ -212,6 +212,7 @@ class tb_env;
 
     apb.write(REG_CNT_FALSE_DET, 0);
     apb.write(REG_CNT_SFD_TO, 0);
+    apb.write(REG_CNT_PRE_LOSS, 0);
     program_and_start();
   endtask
 
@@ -271,6 +272,8 @@ class tb_env;
     end
     apb.read(REG_CNT_FALSE_DET, data);
     sb.check("CNT_FALSE_DET", model.reg_value(REG_CNT_FALSE_DET), data);
+    apb.read(REG_CNT_PRE_LOSS, data);
+    sb.check("CNT_PRE_LOSS", model.reg_value(REG_CNT_PRE_LOSS), data);
     apb.read(REG_CNT_SFD_TO, data);
     sb.check("CNT_SFD_TO", model.reg_value(REG_CNT_SFD_TO), data);
     cov.result(values);
@@ -532,6 +535,7 @@ class tb_env;
     apb.write(REG_EVENTS, EV_ALL);
     apb.write(REG_CNT_FALSE_DET, 0);
     apb.write(REG_CNT_SFD_TO, 0);
+    apb.write(REG_CNT_PRE_LOSS, 0);
     adc.stop();
     irq_mon.packet_running = 0;
     sb.step = "";
@@ -900,31 +904,36 @@ class tb_env;
     end_of_step();
   endtask
 
-  // A clear of CNT_SFD_TO in the cycle of the SFD timeout leaves 1. The
-  // cycle is the earliest ABORT after which the model still counts it.
+  // A clear of CNT_SFD_TO or CNT_PRE_LOSS in the cycle of its event leaves
+  // 1. The cycle is the earliest ABORT after which the model still counts
+  // it, and the counter is the one of the first search that ends.
   task counter_step();
     longint low = 0;
     longint high = done_at;
+    logic [11:0] counter = REG_CNT_SFD_TO;
 
     if (done_at < 0) begin
       sb.fail("counter step", "a timeline", "none");
       return;
     end
     void'(cuwb_model_run_abort(tc.stim_dir, 0, int'(high)));
-    if (cuwb_model_reg(REG_CNT_SFD_TO) == 0) begin
-      sb.fail("counter step", "an SFD timeout in the packet", "none in the model");
+    if (cuwb_model_reg(REG_CNT_SFD_TO) == 0 && cuwb_model_reg(REG_CNT_PRE_LOSS) == 0) begin
+      sb.fail("counter step", "an SFD timeout or a preamble loss in the packet", "none in the model");
       return;
     end
     while (high - low > 1) begin
       longint middle = (low + high) / 2;
       void'(cuwb_model_run_abort(tc.stim_dir, 0, int'(middle)));
-      if (cuwb_model_reg(REG_CNT_SFD_TO) != 0) high = middle;
+      if (cuwb_model_reg(REG_CNT_SFD_TO) != 0 || cuwb_model_reg(REG_CNT_PRE_LOSS) != 0) high = middle;
       else low = middle;
     end
-    $display("INFO case %s SFD timeout in cycle A+%0d", tc.name, high);
+    void'(cuwb_model_run_abort(tc.stim_dir, 0, int'(high)));
+    if (cuwb_model_reg(REG_CNT_PRE_LOSS) != 0) counter = REG_CNT_PRE_LOSS;
+    $display("INFO case %s %s in cycle A+%0d", tc.name,
+             counter == REG_CNT_PRE_LOSS ? "preamble loss" : "SFD timeout", high);
 
     program_and_start();
-    apb.write_at(arm_cycle() + high - 1, REG_CNT_SFD_TO, 32'h0);
+    apb.write_at(arm_cycle() + high - 1, counter, 32'h0);
     finish_packet(0, 0, tc.sts_data.size());
     end_of_step();
   endtask
@@ -1047,7 +1056,7 @@ class tb_env;
     apb.write(REG_PRE_CFG, reset_value[REG_PRE_CFG]);
 
     // interrupt enables one at a time
-    for (int b = 0; b < 11; b++) begin
+    for (int b = 0; b < 12; b++) begin
       apb.write(REG_IRQ_EN, 32'h1 << b);
       check_irq($sformatf("o_irq with IRQ_EN bit %0d", b), b == 5 || b == 6);
     end
@@ -1178,12 +1187,22 @@ class tb_env;
     if ((events & EV_DONE) != 0) compare_truth(res_ts, res_flags);
     cover_outcome(events, res_flags);
 
+    // searches ended by preamble loss, apart from the model
+    if (tc.expect_pre_loss >= 0) begin
+      apb.read(REG_CNT_PRE_LOSS, data);
+      sb.check("CNT_PRE_LOSS expected by the case", tc.expect_pre_loss, data);
+      sb.check_bit("EVENTS PRE_LOSS expected by the case", tc.expect_pre_loss != 0, (events & EV_PRE_LOSS) != 0);
+    end
+
     // counters clear on any write, even without strobes
     apb.write(REG_CNT_FALSE_DET, 32'hFFFF_FFFF, 0, 4'b0000);
     apb.write(REG_CNT_SFD_TO, 32'h0, 0, 4'b0000);
+    apb.write(REG_CNT_PRE_LOSS, 32'h0, 0, 4'b0000);
     apb.read(REG_CNT_FALSE_DET, data);
     sb.check("CNT_FALSE_DET after a write", 0, data);
     apb.read(REG_CNT_SFD_TO, data);
     sb.check("CNT_SFD_TO after a write", 0, data);
+    apb.read(REG_CNT_PRE_LOSS, data);
+    sb.check("CNT_PRE_LOSS after a write", 0, data);
   endtask
 endclass

@@ -24,6 +24,7 @@ package cuwb_tb_pkg;
   localparam logic [11:0] REG_SFD_PAT0 = 12'h0A0;
   localparam logic [11:0] REG_CNT_FALSE_DET = 12'h020;
   localparam logic [11:0] REG_CNT_SFD_TO = 12'h024;
+  localparam logic [11:0] REG_CNT_PRE_LOSS = 12'h028;
   localparam logic [11:0] REG_RES_FLAGS = 12'h100;
   localparam logic [11:0] REG_RES_TS_LO = 12'h104;
   localparam logic [11:0] REG_RES_TS_HI = 12'h108;
@@ -61,7 +62,8 @@ package cuwb_tb_pkg;
   localparam int unsigned EV_ABORTED = 32'h100;
   localparam int unsigned EV_PRE_CONFIRM = 32'h200;
   localparam int unsigned EV_SFD_MATCH = 32'h400;
-  localparam int unsigned EV_ALL = 32'h7FF;
+  localparam int unsigned EV_PRE_LOSS = 32'h800;
+  localparam int unsigned EV_ALL = 32'hFFF;
   localparam int unsigned EV_PACKET_ERRORS = 32'h1FA;
 
   localparam int RES_VALID = 0;
