@@ -211,7 +211,7 @@ The packet runs through these phases, shown in ``STATUS.PHASE``:
      - the preamble is confirmed (event PRE_CONFIRM)
    * - 2
      - SFD search
-     - the SFD matches (event SFD_MATCH), or the SFD timeout sends the packet back to acquisition
+     - the SFD matches (event SFD_MATCH), or the SFD timeout or a preamble loss sends the packet back to acquisition
    * - 3
      - STS
      - the last segment's CIR has been combined
@@ -289,7 +289,7 @@ clears it stays set.
      - the receive window ended before the SFD match
    * - 2
      - SFD_TIMEOUT
-     - no SFD within ``SFD_TIMEOUT`` symbols of confirmation; acquisition restarts
+     - no SFD within ``SFD_TIMEOUT`` symbols of confirmation; acquisition restarts (not raised for a preamble loss)
    * - 3
      - UNDERRUN
      - polarity underrun or early TLAST; the packet is aborted
@@ -314,6 +314,9 @@ clears it stays set.
    * - 10
      - SFD_MATCH
      - the SFD matched
+   * - 11
+     - PRE_LOSS
+     - the despread preamble stayed below ``LOSS_FRAC`` of its reference before an SFD match (see ``SFD_LOSS``); acquisition restarts as after an SFD timeout
 
 After any abort every unit is idle within 16 cycles of the abort, and
 ``STATUS.BUSY`` clears in the cycle after the last unit is idle. ABORTED is
@@ -379,11 +382,11 @@ two wait states.
    * - 0x010
      - EVENTS
      - W1C
-     - event bits 10:0 (reset 0)
+     - event bits 11:0 (reset 0)
    * - 0x014
      - IRQ_EN
      - RW
-     - 10:0, reset 0
+     - 11:0, reset 0
    * - 0x018
      - SYSTIME_LO
      - RO
@@ -400,6 +403,10 @@ two wait states.
      - CNT_SFD_TO
      - RW
      - 15:0 SFD timeouts, saturating; any write clears
+   * - 0x028
+     - CNT_PRE_LOSS
+     - RW
+     - 15:0 preamble losses, saturating at 65,535; any write clears
    * - 0x040
      - PRE_CFG
      - RW
@@ -452,6 +459,10 @@ two wait states.
      - NBI_CFG
      - RW
      - 0 NBI_EN (reset 1), 15:8 NBI_THR (reset 96), 18:16 NBI_MU (reset 1)
+   * - 0x074
+     - SFD_LOSS
+     - RW
+     - 7:0 LOSS_FRAC in 1/256 of the preamble amplitude (reset 0x60), 15:8 LOSS_COUNT, 0 for no loss exit (reset 8), 17:16 REF_SHIFT, leak of the preamble reference, 0 acts as 1 (reset 2)
    * - 0x078
      - FP_EDGE
      - RW
@@ -636,7 +647,7 @@ backpressure. A pulse field is high for one cycle.
      - one despread preamble symbol value per grid symbol after confirmation
    * - ``sfd_evt_t``
      - sfd to all
-     - ``match`` with the RMARKER sample index, ``timeout``, idle
+     - ``match`` with the RMARKER sample index, ``timeout``, ``loss`` (high with ``timeout`` when the search ended by preamble loss), idle
    * - ``cir_t``
      - sfd, seg_comb to fp
      - one tap per cycle: address and power; ``first`` and ``last`` frame a pass

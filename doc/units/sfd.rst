@@ -65,7 +65,7 @@ Ports
    * - ``o_evt``
      - out
      - ``sfd_evt_t``
-     - ``match`` with ``rmarker``, ``timeout``, ``idle``
+     - ``match`` with ``rmarker``, ``timeout``, ``loss``, ``idle``
 
 Configuration
 -------------
@@ -95,6 +95,15 @@ Configuration
    * - ``SFD_TIMEOUT``
      - 256
      - symbols after confirmation without a match before the timeout
+   * - ``LOSS_FRAC``
+     - 0x60
+     - loss level in units of 1/256 of the preamble amplitude (0.375)
+   * - ``LOSS_COUNT``
+     - 8
+     - loss count that ends the search, 0 for no loss exit
+   * - ``REF_SHIFT``
+     - 2
+     - leak of the preamble reference, ``s = max(1, REF_SHIFT)``
 
 A ternary element is +1 (``2'b01``), -1 (``2'b11``) or 0 (``2'b00``).
 
@@ -110,9 +119,9 @@ Operation
    * - idle
      - entered after reset, ``abort``, or the end of the last pass after a match. ``o_evt.idle`` is high and the readout is served.
    * - wait
-     - entered at ``arm`` and after a timeout. The unit waits for ``i_acq_evt.confirm``.
+     - entered at ``arm`` and after a timeout or a preamble loss. The unit waits for ``i_acq_evt.confirm``.
    * - search
-     - entered in the cycle after the confirmation and left at the match or the timeout. Symbols are despread and matched, and passes start.
+     - entered in the cycle after the confirmation and left at the match, the preamble loss or the timeout. Symbols are despread and matched, and passes start.
    * - finish
      - entered at the match and left when a pass in progress has completed and its last tap has left ``o_cir``.
 
@@ -144,7 +153,7 @@ saturation is applied.
 ``o_sym.start = g_j``. It is asserted exactly 4 cycles after the cycle in which
 ``i_smp`` delivered the last element sample, chip ``floor(g_j/2) + D*(L-1)``.
 If the stream skipped that chip, the reference is the first valid cycle whose
-chip index passed it. Symbols are produced until the match or the timeout,
+chip index passed it. Symbols are produced until the match, the loss or the timeout,
 including the symbol whose decision raises it, and none after.
 
 The search for ``g_1`` steps once per cycle, so ``G`` must lie less than 56
@@ -157,88 +166,86 @@ SFD matcher
 Every symbol ``j`` is followed by one decision over the window of the last
 ``K`` symbols, ``v_{j-K+1}`` to ``v_j``. Pattern element ``s[i]`` is paired
 with ``v_{j-K+1+i}``. Window positions before symbol 1 hold nothing and
-contribute zero to every sum. The magnitude measure of a complex value ``z``,
-with ``a`` the larger and ``b`` the smaller of ``|z.re|`` and ``|z.im|``, is
+contribute zero to every sum. The window is judged against the preamble
+reference ``R`` of the next section, which holds only symbols before the
+window and carries both the phase and the amplitude of the preamble. The
+score of a window is its correlation with the pattern projected onto ``R``,
+in units of the preamble amplitude, so noise after the end of a preamble
+scores near zero however weak it is.
+
+The positive, negative and zero elements of the pattern form three classes,
+with ``n_p``, ``n_n`` and ``n_z`` the number of +1, -1 and 0 elements among
+``s[0]`` to ``s[K-1]`` and ``n = n_p + n_n``. Let ``s = max(1, REF_SHIFT)``.
+The decision for symbol ``j`` uses ``R`` after the update by symbol ``j``
+(see below) and is computed as follows.
+
+#. Exact window sums, complex and 23 bits per part, are ``A``, the sum of
+   ``v_{j-K+1+i}`` over the positions with ``s[i] = +1``, ``B``, minus the sum
+   over the positions with ``s[i] = -1``, ``Z``, the sum over the positions
+   with ``s[i] = 0``, and ``C = A + B - Z``.
+#. For the scaling, ``q`` is the bitwise OR of ``ones(x)`` over the eight
+   parts ``x`` of ``R``, ``C``, ``A`` and ``B``, with ``ones(x) = x`` for
+   ``x >= 0`` and ``-x - 1`` otherwise, ``nq`` is the bit length of ``q`` (0
+   for zero) and ``t = max(0, nq - 11)``. Then ``r = R >>> t``,
+   ``c = C >>> t``, ``a = A >>> t`` and ``b = B >>> t`` per part, each in
+   -2,048 to 2,047.
+#. ``lhs = c.re * r.re + c.im * r.im``, ``lhs_p = a.re * r.re + a.im * r.im``
+   and ``lhs_n = b.re * r.re + b.im * r.im`` (25 bits, signed), and
+   ``e = r.re^2 + r.im^2`` (24 bits, unsigned).
+#. The correlation test passes when ``2^(8+s) * lhs > SFD_THR * n * e``.
+#. The positive class passes when ``n_p = 0``, when ``n_p`` is 1 or 2 and
+   ``lhs_p > 0``, or when ``n_p >= 3`` and
+   ``2^(9+s) * lhs_p > SFD_THR * n_p * e``. The negative class passes under
+   the same conditions with ``n_n`` and ``lhs_n``.
+#. The window matches when the correlation test and both classes pass.
+
+Every product and comparison is exact. Because ``R`` settles at ``2^s``
+times the preamble symbol, ``|R| / 2^s`` is the preamble amplitude ``a``, and
+the correlation test reads ``Re(C * conj(R)) / |R| > (SFD_THR / 256) * n *
+a``. A window aligned with the SFD scores about 1 without noise, less the
+cosine of any phase turn between ``R`` and the window. A window of noise
+scores zero on average, with a spread of ``sqrt((n + n_z) / 2) / (n * a)``
+for unit noise per symbol. With ``R`` zero, or without a nonzero pattern
+element, the window never matches.
+
+A zero element enters the correlation with weight -1, because the preamble
+has energy where the SFD has none. A window that holds preamble symbols in
+zero positions therefore scores less, and a pattern without -1 elements but
+with zero elements still differs from the preamble. A zero position of an
+aligned window adds only noise with no bias.
+
+The class tests guard against a preamble whose despread value is not
+constant. Under a clock offset the sample aligner corrects the drift in steps
+of one sample, so the despread value at the grid lag fades as the timing
+drifts off the strongest path and jumps back at each slip. With 1,016-sample
+symbols at 40 ppm this repeats about every 25 symbols, and in multipath the
+magnitude can swing by 3 to 1 or more. A window that holds recovered symbols
+in its +1 positions can pass the correlation test while ``R`` still holds
+faded ones. Its -1 positions hold preamble symbols in phase with ``R``, so
+``lhs_n`` is negative and the negative class fails. A class of one or two
+elements only has to project onto ``R`` with the right sign, because the sum
+of so few symbols is too noisy for a share at low SNR. A pattern without -1
+elements is protected only by its zero elements.
+
+The first window over the threshold matches. A window ``k`` symbols early
+holds ``k`` preamble symbols in its first positions, and without noise it
+scores
 
 .. code-block:: text
 
-   mag(z) = max(a, a - (a >> 3) + (b >> 1))
+   S_k = ( sum over i < k of w[i] + sum over i >= k of w[i] * s[i-k] ) / n
 
-It lies within about 3% of ``|z|``. The positive elements and the negative
-elements of the pattern form two classes, with ``n_p`` and ``n_n`` the number
-of +1 and -1 elements among ``s[0]`` to ``s[K-1]`` and ``n = n_p + n_n``.
-The decision for symbol ``j`` is computed as follows.
-
-#. Exact window sums are ``A = sum of v_{j-K+1+i}`` over the positions with
-   ``s[i] = +1`` and ``B = -sum of v_{j-K+1+i}`` over the positions with
-   ``s[i] = -1`` (complex, 23 bits), ``M = sum of mag(v)`` over the window
-   (unsigned, 23 bits) and ``W`` the complex sum of the window symbols.
-#. The phase reference is ``R = T - W`` with ``T`` the sum of ``v_1`` to ``v_j``
-   (29 bits per part). ``R`` is the sum of all symbols before the window,
-   which holds only preamble symbols when the window is aligned with the SFD.
-   It is zero while ``j <= K``.
-#. For the scaling of ``A``, ``B`` and ``M``, with ``nM`` the bit length of
-   ``M`` (0 for zero), ``sc = max(0, nM - 11)``, ``M' = M >> sc``,
-   ``A' = A >>> sc`` and ``B' = B >>> sc`` per part. ``M'`` is at most 2,047
-   and ``A'`` and ``B'`` lie in -2,048 to 2,047.
-#. For the scaling of ``R``, ``u = ones(R.re) | ones(R.im)`` with
-   ``ones(x) = x`` for ``x >= 0`` and ``-x - 1`` otherwise, ``nR`` the bit
-   length of ``u``, ``sr = max(0, nR - 11)`` and ``r = R >>> sr`` per part,
-   in -2,048 to 2,047.
-#. ``lhs_p = A'.re * r.re + A'.im * r.im`` and
-   ``lhs_n = B'.re * r.re + B'.im * r.im`` (25 bits, signed),
-   ``lhs = lhs_p + lhs_n`` (26 bits, signed) and
-   ``rhs = SFD_THR * M' * mag(r)`` (31 bits, unsigned).
-#. The positive class passes when ``n_p = 0``, when ``n_p`` is 1 or 2 and
-   ``lhs_p > 0``, or when ``n_p >= 3`` and ``512 * n * lhs_p > n_p * rhs``.
-   The negative class passes under the same conditions with ``n_n`` and
-   ``lhs_n``.
-#. The window matches when ``256 * lhs > rhs`` and both classes pass.
-
-The first condition is the correlation test
-``Re((A + B) * conj(R)) / (M * |R|) > SFD_THR / 256`` with the magnitudes
-replaced by ``mag`` and the stated truncations. A class of three or more
-elements must carry at least half of its share of the threshold,
-``Re(A * conj(R)) / (M * |R|) > (1/2) * (n_p / n) * SFD_THR / 256`` and
-likewise for ``B``. A class of one or two elements only has to project onto
-``R`` with the right sign, because the sum of so few symbols is too noisy for
-a share at low SNR. A zero pattern element takes no part in ``A`` or ``B``,
-but its symbol counts in ``M``, so preamble energy in a zero position lowers
-every score. With ``R`` or ``M`` zero, or without a nonzero pattern element,
-the window never matches. An aligned window without noise scores between
-about 0.98 and 1.06 in the correlation test, and each class scores its share
-``n_p / n`` or ``n_n / n`` of that.
-
-The class conditions are needed because the despread preamble is not constant
-under a clock offset. The sample aligner corrects the drift in steps of one
-sample, so the despread value at the grid lag fades as the timing drifts off
-the strongest path and jumps back at each slip. With 1,016-sample symbols at
-40 ppm this repeats about every 25 symbols, and in multipath the magnitude can
-swing by 3 to 1 or more. A window that holds faded symbols in its first
-positions and recovered ones in its last positions passes the correlation
-test for a pattern whose +1 elements lie late. Its -1 positions hold weak
-symbols that are mostly in phase with ``R``, so the negative class fails. The
-factor of one half leaves room for a class whose symbols fade within the SFD
-itself. The protection rests on the -1 class. With three or more -1
-elements it asks for half a share, with one or two only for the sign of a few
-noisy symbols, and a pattern without -1 elements has none, so its windows are
-judged by the correlation test alone. Patterns should therefore hold at least
-three -1 elements.
-
-The reference sums every symbol since the confirmation, so a carrier
-rotation that the loop has not yet removed makes it lag the window phase. At
-5.6 degrees per symbol both tests find the aligned window rarely, and the
-class test only rejects the faded preamble windows once the rotation is gone.
-
-The first window over the threshold matches, so for a pattern whose
-elements repeat, ``SFD_THR`` must lie above the score of the windows one or
-two symbols early. The 64-symbol pattern that repeats each element of
-``0 +1 0 -1 +1 0 0 -1`` eight times, for example, scores 0.84 one symbol
-early (up to 0.90 after the magnitude error) and would need a threshold of
-about 0.94 (240). Its 32 zero positions add their noise magnitude to ``M``,
-so the aligned window scores only about 0.92 at 20 dB per symbol and reaches
-240 from about 25 dB. The pattern therefore cannot be used at the SNR of the
-requirements with this statistic.
+with ``w[i] = s[i]`` for a nonzero element and -1 for a zero element.
+``SFD_THR / 256`` must lie above the largest ``S_k`` for ``k`` from 1 to
+``K`` by the margin that the SNR needs. For the 64-symbol pattern that
+repeats each element of ``0 +1 0 -1 +1 0 0 -1`` eight times, ``S_1`` is 0.75,
+and ``SFD_THR`` 224 (0.875) with ``REF_SHIFT`` 3 finds the aligned window in
+89.0% of packets at 10 dB per symbol and 99.6% at 15 dB, against about 25 dB
+for ``SFD_THR`` 240 with the rule that this one replaces
+(``acc_sfd_study.py --study long --seed 1001``). The pattern cannot be used
+at the lowest SNR of the requirements. A window of preamble alone scores
+``S_K``, which is 0.67 for ``+1 +1 0 +1``, so that pattern needs a threshold
+above 0.67.
 
 On a match ``o_evt.match`` is high for one cycle and ``o_evt.rmarker`` is
 ``g_j + N``, the start of the grid symbol after the last SFD symbol.
@@ -247,15 +254,135 @@ exactly 58 cycles after the cycle in which ``i_smp`` delivered the last
 element sample of symbol ``j`` (54 cycles after its ``o_sym``), with the same
 rule for a skipped chip as above.
 
+Preamble reference and loss
+---------------------------
+
+``R`` is a leaky sum of the symbols that have left the window, and ``h`` a
+loss count. Both are zero at the confirmation. For every symbol ``j > K`` the
+symbol ``u = v_{j-K}``, which has just left the window, is tested against
+``R`` and then enters it, before the decision for symbol ``j``:
+
+#. ``nR`` is the bit length of ``ones(R.re) | ones(R.im)`` and
+   ``w = max(0, nR - 11)``. ``r = R >>> w`` per part, and
+   ``y = clamp(u >>> w, -2048, 2047)`` per part.
+#. ``p = y.re * r.re + y.im * r.im`` (25 bits, signed) and
+   ``e = r.re^2 + r.im^2`` (24 bits, unsigned).
+#. ``u`` is lost when ``2^(8+s) * p < LOSS_FRAC * e``, that is when its
+   projection onto ``R`` is below ``LOSS_FRAC / 256`` of the preamble
+   amplitude. With ``R`` zero no symbol is lost.
+#. A lost symbol sets ``h = min(h + 1, 255)`` and leaves ``R`` unchanged. A
+   kept symbol sets ``h = max(h - 1, 0)`` and
+   ``R = R - (R >>> s) + u`` per part.
+
+For symbols ``j <= K`` nothing enters and ``R`` and ``h`` keep their values.
+``R`` is 20 bits per part and cannot overflow, because
+``|R| <= 2^s * 64,898`` follows from ``|u| <= 64,897`` and the floor of the
+shift. The weight of a symbol in ``R`` falls by ``1 - 2^-s`` with every kept
+symbol after it, so ``R`` settles at ``2^s`` times a steady preamble symbol
+and trails the window by about ``(K + 2^(s+1) - 1) / 2`` symbols at its
+centre.
+
+The search ends by preamble loss after the decision for symbol ``j`` when
+that decision is not a match, ``LOSS_COUNT`` is not zero and
+``h >= LOSS_COUNT``. ``o_evt.timeout`` and ``o_evt.loss`` are then high for
+one cycle, 58 cycles after the last element sample of symbol ``j``, as a
+match would be. A loss and a timeout due for the same symbol give the loss.
+The count rises by one for a lost symbol and falls by one for a kept one, so
+occasional weak symbols of a faded preamble cancel, while noise after the
+preamble, which is lost in most symbols, reaches ``LOSS_COUNT`` between
+``K + LOSS_COUNT`` and about ``K + 1.5 * LOSS_COUNT`` symbols after the last
+preamble symbol. Because only
+symbols that have left the window are tested, the SFD itself never counts
+while the window is aligned with it, whatever runs of zero elements its
+pattern holds.
+
+The reset values were chosen with the floating-point Monte Carlo
+``dv/accuracy/acc_sfd_study.py --study tune --seed 1`` (tuning seeds) and
+checked with ``--study false`` and ``--study detect`` with ``--seed 1001``
+(check seeds), on symbol streams with unit noise and a pattern drawn as the
+channel model draws it. The lowest despread SNR per symbol of use case 1 is
+5.9 dB, at the strongest sample of a packet whose first path is also its
+strongest path (``--study snr``). The figures below are from the check seeds
+with the reset values (``LOSS_FRAC`` 0x60, ``LOSS_COUNT`` 8, ``REF_SHIFT`` 2)
+and ``SFD_THR`` 0x80, for an 8-symbol pattern with two zero elements, 2,000
+packets or 4,000 decoys of 64 preamble symbols per entry. The rule that this
+one replaces, which normalized every window by its own magnitude and took
+every symbol since the confirmation as its reference, is given for
+comparison (``--rule old``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - 5.9 dB
+     - 10 dB
+     - 20 dB
+   * - false match per window of noise after the preamble
+     - 7.1e-3 (old 1.4e-2)
+     - 1.8e-4 (old 1.4e-2)
+     - none in 36,000 (old 1.4e-2)
+   * - decoys matched before the search ends
+     - 7.6% (old 95%)
+     - 0.18% (old 95%)
+     - none (old 94%)
+   * - preamble loss after the last preamble symbol, median and 99th percentile
+     - 18 and 35 symbols
+     - 16 and 24
+     - 16 and 16
+   * - aligned window found, no offset
+     - 99.2% (old 100%)
+     - 100% (old 100%)
+     - 100% (old 100%)
+   * - aligned window found, 5.6 degrees per symbol
+     - 80.4% (old 0%)
+     - 98.5% (old 0%)
+     - 100% (old 0%)
+   * - aligned window found, 3 to 1 slip fade every 25 symbols
+     - 74.9% (old 89.1%)
+     - 94.1% (old 99.5%)
+     - 98.8% (old 100%)
+
+At the lowest SNR an 8-symbol pattern separates the aligned window from noise
+by only about three standard deviations, so noise still passes in about one
+window in 140 there. What bounds the damage is the loss exit, which ends the
+search about 18 symbols after the preamble. Longer patterns do better (16
+symbols 1.7e-3, 64 symbols 1.9e-5 at 5.9 dB), a 4-symbol pattern worse
+(3.6e-2). The slip fade costs more than with the old rule, because ``R``
+trails the window and stands above a fading window. In the tuning run a
+``LOSS_FRAC`` of 0x40 kept more faded packets and a ``REF_SHIFT`` of 1 more
+rotated ones, both at the cost of more false matches on noise. Holding ``R``
+while the loss count is non-zero lowered the false matches and lost more
+faded and rotated packets.
+
+Residual frequency
+------------------
+
+A carrier rotation left by the tracking turns ``R`` against the window by the
+rotation per symbol times the distance between their centres, about
+``(K + 2^(s+1) - 1) / 2`` symbols. The carrier loop brings the residual below
+990 Hz (0.37 degree per symbol of 1,018 ns) after its first sixteen updates,
+and it pulls in a residual of up to 1/8 turn per block, 5.6 degrees per
+symbol, left by the frequency estimate. The design figure is therefore 5.6
+degrees per symbol, at which an 8-symbol pattern at the reset values finds the
+aligned window in 80.4% of packets at 5.9 dB and 98.5% at 10 dB (table
+above). The tolerance falls with the length of the pattern, to about 45
+degrees between the centres, so a 64-symbol pattern tolerates about 1.3
+degrees per symbol with ``REF_SHIFT`` 2 and needs a settled loop. A larger
+``REF_SHIFT`` averages more symbols into ``R``, which lowers the false matches
+on noise at the cost of rotation.
+
 SFD timeout
 -----------
 
-If the decision for symbol ``j`` is not a match and ``j >= SFD_TIMEOUT``,
-``o_evt.timeout`` is high for one cycle, 58 cycles after the last element
-sample of symbol ``j``, as a match would be. An ``SFD_TIMEOUT`` of 0 or 1
-times out at the first decision. The unit then returns to the wait state. Symbol values, window,
-reference and the pass count are cleared, so the next confirmation starts a
-fresh preamble CIR and a fresh symbol count.
+If the decision for symbol ``j`` is neither a match nor a preamble loss and
+``j >= SFD_TIMEOUT``, ``o_evt.timeout`` is high for one cycle, 58 cycles
+after the last element sample of symbol ``j``, as a match would be, and
+``o_evt.loss`` stays low. An ``SFD_TIMEOUT`` of 0 or 1 times out at the first
+decision. After a timeout or a preamble loss the unit returns to the wait
+state. Symbol values, window, reference, loss count and the pass count are
+cleared, so the next confirmation starts a fresh preamble CIR and a fresh
+symbol count. Every other unit treats a preamble loss as a timeout.
 
 Preamble CIR accumulation
 -------------------------
@@ -350,8 +477,8 @@ Arm, abort and idle
 enters the idle state. Both stop every pass and pipeline at once, with no
 further RAM write, ``o_sym`` or ``o_cir`` beat from the next cycle, so
 ``o_evt.idle`` is high in the cycle after an ``abort``. Neither raises
-``match`` or ``timeout``, and a match or timeout due in the cycle of an
-``abort`` is dropped. After an ``abort`` the unit stays idle until the next
+``match``, ``timeout`` or ``loss``, and a match, loss or timeout due in the
+cycle of an ``abort`` is dropped. After an ``abort`` the unit stays idle until the next
 ``arm``. ``o_evt.idle`` is low in the wait, search and
 finish states. The preamble CIR memory is not cleared.
 
@@ -366,7 +493,7 @@ Timing summary
      - Cycles after the reference
    * - ``o_sym``, after the last element sample of the symbol
      - 4
-   * - ``o_evt.match`` or ``timeout``, after the same sample
+   * - ``o_evt.match``, ``timeout`` or ``loss``, after the same sample
      - 58
    * - ``o_cir`` beat, after its ``i_blk`` beat
      - 12
