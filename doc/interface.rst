@@ -406,7 +406,7 @@ two wait states.
    * - 0x028
      - CNT_PRE_LOSS
      - RW
-     - 15:0 preamble losses, saturating at 65,535; any write clears
+     - 15:0 preamble losses (reset 0), saturating; any write clears
    * - 0x040
      - PRE_CFG
      - RW
@@ -462,7 +462,7 @@ two wait states.
    * - 0x074
      - SFD_LOSS
      - RW
-     - 7:0 LOSS_FRAC in 1/256 of the preamble amplitude (reset 0x60), 15:8 LOSS_COUNT, 0 for no loss exit (reset 8), 17:16 REF_SHIFT, leak of the preamble reference, 0 acts as 1 (reset 2)
+     - 7:0 LOSS_FRAC in 1/256 of the preamble amplitude (reset 0x60), 15:8 LOSS_COUNT in symbols with 0 for no loss exit (reset 8), 17:16 REF_SHIFT leak of the preamble reference with 0 acting as 1 (reset 2)
    * - 0x078
      - FP_EDGE
      - RW

@@ -40,8 +40,9 @@ are low in every cycle of reset, including the first.
 
 Byte strobes select the bytes written on every read-write register, on
 ``EVENTS`` and on ``CTRL``. A byte whose strobe is low keeps its old value. A
-CTRL command acts only when ``i_pstrb[0]`` is set. ``CNT_FALSE_DET`` and
-``CNT_SFD_TO`` are cleared by any write, whatever the data and strobes. Reads
+CTRL command acts only when ``i_pstrb[0]`` is set. ``CNT_FALSE_DET``,
+``CNT_SFD_TO`` and ``CNT_PRE_LOSS`` are cleared by any write, whatever the
+data and strobes. Reads
 ignore ``i_pstrb``.
 
 PSLVERR is raised, with ``o_prdata`` zero, for an unmapped address, a write
@@ -230,7 +231,7 @@ bit being set.
    * - RX_TIMEOUT
      - cycle E, when the window ends as above
    * - SFD_TIMEOUT
-     - an ``i_sfd_evt.timeout`` cycle while running, which also counts ``CNT_SFD_TO``
+     - an ``i_sfd_evt.timeout`` cycle with ``i_sfd_evt.loss`` low while running, which also counts ``CNT_SFD_TO``
    * - UNDERRUN
      - an ``i_feed_evt.underrun`` cycle while running
    * - LENGTH
@@ -245,6 +246,8 @@ bit being set.
      - an ``i_acq_evt.confirm`` cycle while running
    * - SFD_MATCH
      - an ``i_sfd_evt.match`` cycle while running
+   * - PRE_LOSS
+     - an ``i_sfd_evt.timeout`` cycle with ``i_sfd_evt.loss`` high while running, which also counts ``CNT_PRE_LOSS``
 
 ``i_acq_evt.false_det`` while running counts ``CNT_FALSE_DET``. ``o_irq`` is
 the OR of ``EVENTS & IRQ_EN`` taken from the register outputs, so it follows

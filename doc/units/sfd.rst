@@ -197,7 +197,8 @@ The decision for symbol ``j`` uses ``R`` after the update by symbol ``j``
    ``lhs_p > 0``, or when ``n_p >= 3`` and
    ``2^(9+s) * lhs_p > SFD_THR * n_p * e``. The negative class passes under
    the same conditions with ``n_n`` and ``lhs_n``.
-#. The window matches when the correlation test and both classes pass.
+#. The window matches when ``n > 0`` and the correlation test and both
+   classes pass.
 
 Every product and comparison is exact. Because ``R`` settles at ``2^s``
 times the preamble symbol, ``|R| / 2^s`` is the preamble amplitude ``a``, and
