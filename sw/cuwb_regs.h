@@ -42,7 +42,7 @@
 /* events, write one to clear; IRQ_EN uses the same bits */
 #define CUWB_EVENTS_OFFSET                  0x010u
 #define CUWB_EVENTS_RESET                   0x00000000u
-#define CUWB_EVENTS_MASK                    0x000007FFu
+#define CUWB_EVENTS_MASK                    0x00000FFFu
 #define CUWB_EVENTS_DONE_SHIFT              0u
 #define CUWB_EVENTS_DONE_MASK               0x00000001u
 #define CUWB_EVENTS_RX_TIMEOUT_SHIFT        1u
@@ -65,10 +65,12 @@
 #define CUWB_EVENTS_PRE_CONFIRM_MASK        0x00000200u
 #define CUWB_EVENTS_SFD_MATCH_SHIFT         10u
 #define CUWB_EVENTS_SFD_MATCH_MASK          0x00000400u
+#define CUWB_EVENTS_PRE_LOSS_SHIFT          11u
+#define CUWB_EVENTS_PRE_LOSS_MASK           0x00000800u
 
 #define CUWB_IRQ_EN_OFFSET                  0x014u
 #define CUWB_IRQ_EN_RESET                   0x00000000u
-#define CUWB_IRQ_EN_MASK                    0x000007FFu
+#define CUWB_IRQ_EN_MASK                    0x00000FFFu
 
 /* system time in 1/128 chip; reading LO latches bits 39:32 into HI */
 #define CUWB_SYSTIME_LO_OFFSET              0x018u
@@ -84,6 +86,9 @@
 #define CUWB_CNT_SFD_TO_OFFSET              0x024u
 #define CUWB_CNT_SFD_TO_RESET               0x00000000u
 #define CUWB_CNT_SFD_TO_MASK                0x0000FFFFu
+#define CUWB_CNT_PRE_LOSS_OFFSET            0x028u
+#define CUWB_CNT_PRE_LOSS_RESET             0x00000000u
+#define CUWB_CNT_PRE_LOSS_MASK              0x0000FFFFu
 
 /* preamble */
 #define CUWB_PRE_CFG_OFFSET                 0x040u
@@ -121,6 +126,16 @@
 #define CUWB_SFD_CFG_SFD_THR_MASK           0x0000FF00u
 #define CUWB_SFD_CFG_SFD_TIMEOUT_SHIFT      16u
 #define CUWB_SFD_CFG_SFD_TIMEOUT_MASK       0x0FFF0000u
+
+/* preamble loss and reference of the sfd search */
+#define CUWB_SFD_LOSS_OFFSET                0x074u
+#define CUWB_SFD_LOSS_RESET                 0x00020860u
+#define CUWB_SFD_LOSS_LOSS_FRAC_SHIFT       0u
+#define CUWB_SFD_LOSS_LOSS_FRAC_MASK        0x000000FFu
+#define CUWB_SFD_LOSS_LOSS_COUNT_SHIFT      8u
+#define CUWB_SFD_LOSS_LOSS_COUNT_MASK       0x0000FF00u
+#define CUWB_SFD_LOSS_REF_SHIFT_SHIFT       16u
+#define CUWB_SFD_LOSS_REF_SHIFT_MASK        0x00030000u
 
 /* sts */
 #define CUWB_STS_CFG_OFFSET                 0x054u

@@ -87,6 +87,7 @@ module cuwb_csr
       .i_evt_set     (evt_set),
       .i_false_det   (false_det),
       .i_sfd_timeout (sfd_timeout),
+      .i_pre_loss    (i_sfd_evt.loss),
       .i_res         (res),
       .o_cir_rd      (o_cir_rd),
       .i_pre_cir_data(i_pre_cir_data),

@@ -16,6 +16,7 @@ package cuwb_csr_pkg;
   localparam addr_t ADDR_SYSTIME_HI = 12'h01C;
   localparam addr_t ADDR_CNT_FALSE_DET = 12'h020;
   localparam addr_t ADDR_CNT_SFD_TO = 12'h024;
+  localparam addr_t ADDR_CNT_PRE_LOSS = 12'h028;
   localparam addr_t ADDR_PRE_CFG = 12'h040;
   localparam addr_t ADDR_ACQ_CFG = 12'h044;
   localparam addr_t ADDR_NCO_START = 12'h048;
@@ -29,6 +30,7 @@ package cuwb_csr_pkg;
   localparam addr_t ADDR_FP_CONS = 12'h068;
   localparam addr_t ADDR_RX_TIMEOUT = 12'h06C;
   localparam addr_t ADDR_NBI_CFG = 12'h070;
+  localparam addr_t ADDR_SFD_LOSS = 12'h074;
   localparam addr_t ADDR_FP_EDGE = 12'h078;
   localparam addr_t ADDR_PRE_CODE0 = 12'h080;
   localparam addr_t ADDR_SFD_PAT0 = 12'h0A0;
@@ -49,7 +51,7 @@ package cuwb_csr_pkg;
   localparam int CTRL_FLUSH = 2;
 
   // event bits
-  localparam int EVT_W = 11;
+  localparam int EVT_W = 12;
   localparam int EVT_DONE = 0;
   localparam int EVT_RX_TIMEOUT = 1;
   localparam int EVT_SFD_TIMEOUT = 2;
@@ -61,6 +63,7 @@ package cuwb_csr_pkg;
   localparam int EVT_ABORTED = 8;
   localparam int EVT_PRE_CONFIRM = 9;
   localparam int EVT_SFD_MATCH = 10;
+  localparam int EVT_PRE_LOSS = 11;
 
   localparam int CNT_W = 16;
 
@@ -87,6 +90,9 @@ package cuwb_csr_pkg;
       sfd_pat: '0,
       sfd_thr: 8'h80,
       sfd_timeout: 12'd256,
+      loss_frac: 8'h60,
+      loss_count: 8'd8,
+      ref_shift: 2'd2,
       seg_count_m1: '0,
       seg_len: 9'd16,
       gap: '0,

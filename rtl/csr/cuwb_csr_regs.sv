@@ -34,6 +34,7 @@ module cuwb_csr_regs
     input logic   [    EVT_W-1:0] i_evt_set,
     input logic                   i_false_det,
     input logic                   i_sfd_timeout,
+    input logic                   i_pre_loss,
     input word_t  [RES_WORDS-1:0] i_res,
 
     // cir window
@@ -64,6 +65,11 @@ module cuwb_csr_regs
   logic     [    CNT_W-1:0] cnt_false_det_nxt;
   logic     [    CNT_W-1:0] cnt_sfd_to_r;
   logic     [    CNT_W-1:0] cnt_sfd_to_nxt;
+  logic     [    CNT_W-1:0] cnt_pre_loss_r;
+  logic     [    CNT_W-1:0] cnt_pre_loss_nxt;
+  logic     [    EVT_W-1:0] evt_set;
+  logic                     sfd_to_only;
+  logic                     pre_loss;
   logic                     cir_mem_r;
   logic     [          1:0] cir_page_r;
   logic     [          1:0] cir_field_r;
@@ -121,6 +127,11 @@ module cuwb_csr_regs
         prog_word[15:8]  = c.sfd_thr;
         prog_word[27:16] = c.sfd_timeout;
       end
+      ADDR_SFD_LOSS: begin
+        prog_word[7:0]   = c.loss_frac;
+        prog_word[15:8]  = c.loss_count;
+        prog_word[17:16] = c.ref_shift;
+      end
       ADDR_STS_CFG: begin
         prog_word[1:0]   = c.seg_count_m1;
         prog_word[16:8]  = c.seg_len;
@@ -163,6 +174,7 @@ module cuwb_csr_regs
 
   function automatic logic is_prog(input addr_t a);
     is_prog = (a >= ADDR_PRE_CFG && a <= ADDR_NBI_CFG)
+        || a == ADDR_SFD_LOSS
         || a == ADDR_FP_EDGE
         || a[11:5] == ADDR_PRE_CODE0[11:5]
         || a[11:4] == ADDR_SFD_PAT0[11:4];
@@ -204,6 +216,7 @@ module cuwb_csr_regs
       end
       ADDR_CNT_FALSE_DET: rd_word[CNT_W-1:0] = cnt_false_det_r;
       ADDR_CNT_SFD_TO:    rd_word[CNT_W-1:0] = cnt_sfd_to_r;
+      ADDR_CNT_PRE_LOSS:  rd_word[CNT_W-1:0] = cnt_pre_loss_r;
       ADDR_CIR_SEL: begin
         rd_word[0]   = cir_mem_r;
         rd_word[3:2] = cir_page_r;
@@ -348,6 +361,11 @@ module cuwb_csr_regs
               prog_nxt.sfd_thr     = write_word[15:8];
               prog_nxt.sfd_timeout = write_word[27:16];
             end
+            ADDR_SFD_LOSS: begin
+              prog_nxt.loss_frac  = write_word[7:0];
+              prog_nxt.loss_count = write_word[15:8];
+              prog_nxt.ref_shift  = write_word[17:16];
+            end
             ADDR_STS_CFG: begin
               prog_nxt.seg_count_m1 = write_word[1:0];
               prog_nxt.seg_len      = write_word[16:8];
@@ -392,12 +410,22 @@ module cuwb_csr_regs
   end
 
   // events and counters
+  // a preamble loss arrives as an sfd timeout with the loss flag, and is reported only as a loss
+  assign sfd_to_only = i_sfd_timeout && !i_pre_loss;
+  assign pre_loss    = i_sfd_timeout && i_pre_loss;
+
+  always_comb begin
+    evt_set                  = i_evt_set;
+    evt_set[EVT_SFD_TIMEOUT] = i_evt_set[EVT_SFD_TIMEOUT] && !i_pre_loss;
+    evt_set[EVT_PRE_LOSS]    = pre_loss;
+  end
+
   always_comb begin
     events_nxt = events_r;
     if (write_go && write_addr_r == ADDR_EVENTS) begin
       events_nxt = events_r & ~(i_pwdata[EVT_W-1:0] & byte_mask[EVT_W-1:0]);
     end
-    events_nxt = events_nxt | i_evt_set;
+    events_nxt = events_nxt | evt_set;
   end
 
   always_comb begin
@@ -415,8 +443,18 @@ module cuwb_csr_regs
     if (write_go && write_addr_r == ADDR_CNT_SFD_TO) begin
       cnt_sfd_to_nxt = '0;
     end
-    if (i_sfd_timeout && cnt_sfd_to_nxt != '1) begin
+    if (sfd_to_only && cnt_sfd_to_nxt != '1) begin
       cnt_sfd_to_nxt = cnt_sfd_to_nxt + 1'b1;
+    end
+  end
+
+  always_comb begin
+    cnt_pre_loss_nxt = cnt_pre_loss_r;
+    if (write_go && write_addr_r == ADDR_CNT_PRE_LOSS) begin
+      cnt_pre_loss_nxt = '0;
+    end
+    if (pre_loss && cnt_pre_loss_nxt != '1) begin
+      cnt_pre_loss_nxt = cnt_pre_loss_nxt + 1'b1;
     end
   end
 
@@ -427,6 +465,7 @@ module cuwb_csr_regs
       irq_en_r        <= '0;
       cnt_false_det_r <= '0;
       cnt_sfd_to_r    <= '0;
+      cnt_pre_loss_r  <= '0;
       cir_mem_r       <= CIR_MEM_PRE;
       cir_page_r      <= '0;
       cir_field_r     <= '0;
@@ -436,6 +475,7 @@ module cuwb_csr_regs
       irq_en_r        <= irq_en_nxt;
       cnt_false_det_r <= cnt_false_det_nxt;
       cnt_sfd_to_r    <= cnt_sfd_to_nxt;
+      cnt_pre_loss_r  <= cnt_pre_loss_nxt;
       cir_mem_r       <= cir_mem_nxt;
       cir_page_r      <= cir_page_nxt;
       cir_field_r     <= cir_field_nxt;

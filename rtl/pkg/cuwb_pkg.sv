@@ -40,6 +40,10 @@ package cuwb_pkg;
   localparam int SFD_MAX = 64;
   localparam int SFD_LEN_W = 7;
   localparam int SFD_TO_W = 12;
+  localparam int LOSS_FRAC_W = 8;
+  localparam int LOSS_COUNT_W = 8;
+  localparam int REF_SHIFT_W = 2;
+  localparam int SFD_REF_W = 20;
   localparam int PRE_W = 26;
   localparam int PRE_BLK_MAX = 64;
 
@@ -138,6 +142,9 @@ package cuwb_pkg;
     tern_t [SFD_MAX-1:0] sfd_pat;
     logic [7:0] sfd_thr;
     logic [SFD_TO_W-1:0] sfd_timeout;
+    logic [LOSS_FRAC_W-1:0] loss_frac;
+    logic [LOSS_COUNT_W-1:0] loss_count;
+    logic [REF_SHIFT_W-1:0] ref_shift;
 
     logic [SEG_W-1:0] seg_count_m1;
     logic [SEG_LEN_W-1:0] seg_len;
@@ -244,6 +251,7 @@ package cuwb_pkg;
   typedef struct packed {
     logic match;
     logic timeout;
+    logic loss;
     logic [SIDX_W-1:0] rmarker;
     logic idle;
   } sfd_evt_t;

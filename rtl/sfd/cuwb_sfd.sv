@@ -31,6 +31,7 @@ module cuwb_sfd
   logic [LAG_W:0] sym_smp_r;
   logic match;
   logic timeout;
+  logic loss;
   logic [SIDX_W-1:0] rmarker;
   logic confirm;
   logic kill;
@@ -108,8 +109,12 @@ module cuwb_sfd
       .i_sfd_pat    (i_cfg.sfd_pat),
       .i_sfd_thr    (i_cfg.sfd_thr),
       .i_sfd_timeout(i_cfg.sfd_timeout),
+      .i_loss_frac  (i_cfg.loss_frac),
+      .i_loss_count (i_cfg.loss_count),
+      .i_ref_shift  (i_cfg.ref_shift),
       .o_match      (match),
       .o_timeout    (timeout),
+      .o_loss       (loss),
       .o_rmarker    (rmarker)
   );
 
@@ -132,6 +137,7 @@ module cuwb_sfd
 
   assign o_evt.match   = match;
   assign o_evt.timeout = timeout;
+  assign o_evt.loss    = loss;
   assign o_evt.rmarker = rmarker;
   assign o_evt.idle    = idle;
 

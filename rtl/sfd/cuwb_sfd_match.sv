@@ -1,34 +1,45 @@
 module cuwb_sfd_match
   import cuwb_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_flush,
-    input  sym_t                  i_sym,
-    input  logic  [      LAG_W:0] i_sym_smp,
-    input  logic  [SFD_LEN_W-1:0] i_sfd_len,
-    input  tern_t [  SFD_MAX-1:0] i_sfd_pat,
-    input  logic  [          7:0] i_sfd_thr,
-    input  logic  [ SFD_TO_W-1:0] i_sfd_timeout,
-    output logic                  o_match,
-    output logic                  o_timeout,
-    output logic  [   SIDX_W-1:0] o_rmarker
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_flush,
+    input  sym_t                     i_sym,
+    input  logic  [         LAG_W:0] i_sym_smp,
+    input  logic  [   SFD_LEN_W-1:0] i_sfd_len,
+    input  tern_t [     SFD_MAX-1:0] i_sfd_pat,
+    input  logic  [             7:0] i_sfd_thr,
+    input  logic  [    SFD_TO_W-1:0] i_sfd_timeout,
+    input  logic  [ LOSS_FRAC_W-1:0] i_loss_frac,
+    input  logic  [LOSS_COUNT_W-1:0] i_loss_count,
+    input  logic  [ REF_SHIFT_W-1:0] i_ref_shift,
+    output logic                     o_match,
+    output logic                     o_timeout,
+    output logic                     o_loss,
+    output logic  [      SIDX_W-1:0] o_rmarker
 );
 
   localparam int SUM_W = 23;
-  localparam int TOT_W = 29;
-  localparam int TOT_LO_W = 16;
-  localparam int TOT_HI_W = TOT_W - TOT_LO_W;
   localparam int NORM_W = 12;
   localparam int PROD_W = 2 * NORM_W;
   localparam int LHS_W = PROD_W + 1;
   localparam int CNT_W = SFD_LEN_W;
-  localparam int RHS_W = 31;
-  localparam int CMP_W = LHS_W + CNT_W + 2;
   localparam int COUNT_W = SFD_TO_W + 1;
   localparam int SLOT_W = $clog2(SFD_MAX);
   localparam int STEP_W = SLOT_W - 1;
   localparam int SHIFT_W = 5;
+  localparam int THR_W = 8;
+  localparam int HALF_W = NORM_W;
+  localparam int PART_W = THR_W + HALF_W;
+  localparam int TE_W = 32;
+  localparam int TE_HALF_W = TE_W / 2;
+  localparam int TN_PART_W = TE_HALF_W + CNT_W;
+  localparam int TN_W = TE_W + CNT_W;
+  localparam int LIMIT_W = 30;
+  localparam int LIMIT_HALF_W = LIMIT_W / 2;
+  localparam int SUM_SHIFT = 8;
+  localparam int CLASS_SHIFT = 9;
+  localparam int SMALL_CLASS = 3;
 
   typedef struct packed {
     logic signed [SUM_W-1:0] re;
@@ -36,32 +47,23 @@ module cuwb_sfd_match
   } sum_cplx_t;
 
   typedef struct packed {
-    logic signed [TOT_W-1:0] re;
-    logic signed [TOT_W-1:0] im;
-  } tot_cplx_t;
-
-  typedef struct packed {
     logic signed [NORM_W-1:0] re;
     logic signed [NORM_W-1:0] im;
   } norm_cplx_t;
 
-  function automatic logic [SHIFT_W-1:0] bit_length(input logic [TOT_W-1:0] value);
-    bit_length = '0;
-    for (int b = 0; b < TOT_W; b++) begin
+  function automatic logic [SHIFT_W-1:0] norm_shift(input logic [SUM_W-1:0] value);
+    logic [SHIFT_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < SUM_W; b++) begin
       if (value[b]) begin
-        bit_length = SHIFT_W'(b + 1);
+        length = SHIFT_W'(b + 1);
       end
     end
-  endfunction
-
-  function automatic logic [SHIFT_W-1:0] norm_shift(input logic [TOT_W-1:0] value);
-    logic [SHIFT_W-1:0] length;
-    length = bit_length(value);
     norm_shift = (length > SHIFT_W'(NORM_W - 1)) ? length - SHIFT_W'(NORM_W - 1) : '0;
   endfunction
 
-  function automatic logic [SYMV_W-1:0] abs_value(input logic signed [SYMV_W-1:0] value);
-    abs_value = value[SYMV_W-1] ? SYMV_W'(-value) : SYMV_W'(value);
+  function automatic logic [SUM_W-1:0] ones(input logic signed [SUM_W-1:0] value);
+    ones = value ^ {SUM_W{value[SUM_W-1]}};
   endfunction
 
   // symbol history, newest first
@@ -87,38 +89,29 @@ module cuwb_sfd_match
     end
   end
 
-  // running total, split in two halves
-  logic [TOT_LO_W-1:0] tot_lo_re_r;
-  logic [TOT_LO_W-1:0] tot_lo_im_r;
-  logic [TOT_HI_W-1:0] tot_hi_re_r;
-  logic [TOT_HI_W-1:0] tot_hi_im_r;
-  logic tot_hi_v_r;
-  logic carry_re_r;
-  logic carry_im_r;
-  logic sign_re_r;
-  logic sign_im_r;
+  // preamble reference, fed with the symbol that leaves the window
+  logic ref_enter;
+  logic [SLOT_W-1:0] leave_slot;
+  logic signed [SFD_REF_W-1:0] ref_re;
+  logic signed [SFD_REF_W-1:0] ref_im;
+  logic lost;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      tot_lo_re_r <= '0;
-      tot_lo_im_r <= '0;
-      tot_hi_re_r <= '0;
-      tot_hi_im_r <= '0;
-      tot_hi_v_r  <= 1'b0;
-    end else begin
-      tot_hi_v_r <= i_sym.valid;
-      if (i_sym.valid) begin
-        {carry_re_r, tot_lo_re_r} <= {1'b0, tot_lo_re_r} + {1'b0, i_sym.val.re[TOT_LO_W-1:0]};
-        {carry_im_r, tot_lo_im_r} <= {1'b0, tot_lo_im_r} + {1'b0, i_sym.val.im[TOT_LO_W-1:0]};
-        sign_re_r <= i_sym.val.re[SYMV_W-1];
-        sign_im_r <= i_sym.val.im[SYMV_W-1];
-      end
-      if (tot_hi_v_r) begin
-        tot_hi_re_r <= tot_hi_re_r + {TOT_HI_W{sign_re_r}} + TOT_HI_W'(carry_re_r);
-        tot_hi_im_r <= tot_hi_im_r + {TOT_HI_W{sign_im_r}} + TOT_HI_W'(carry_im_r);
-      end
-    end
-  end
+  assign leave_slot = SLOT_W'(i_sfd_len - 1'b1);
+  assign ref_enter  = i_sym.valid && (count_r >= COUNT_W'(i_sfd_len));
+
+  cuwb_sfd_ref u_ref (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_enter     (ref_enter),
+      .i_value     (hist_r[leave_slot]),
+      .i_loss_frac (i_loss_frac),
+      .i_loss_count(i_loss_count),
+      .i_ref_shift (i_ref_shift),
+      .o_ref_re    (ref_re),
+      .o_ref_im    (ref_im),
+      .o_lost      (lost)
+  );
 
   // window pass, two slots per cycle
   // a pass and its decision take 54 cycles, so they end before the next symbol, which is at least
@@ -161,10 +154,10 @@ module cuwb_sfd_match
       logic [SFD_LEN_W-1:0] depth;
       slot  = {1'b0, step_r, k[0]};
       depth = i_sfd_len - 1'b1 - slot;
-      p1_incl_r[k]  <= (slot < i_sfd_len) && (COUNT_W'(depth) < count_r);
+      p1_incl_r[k]   <= (slot < i_sfd_len) && (COUNT_W'(depth) < count_r);
       p1_in_len_r[k] <= (slot < i_sfd_len);
-      p1_depth_r[k] <= depth[SLOT_W-1:0];
-      p1_slot_r[k]  <= slot[SLOT_W-1:0];
+      p1_depth_r[k]  <= depth[SLOT_W-1:0];
+      p1_slot_r[k]   <= slot[SLOT_W-1:0];
     end
   end
 
@@ -183,13 +176,13 @@ module cuwb_sfd_match
     end
     p2_last_r <= p1_last_r;
     for (int k = 0; k < 2; k++) begin
-      p2_val_r[k] <= p1_incl_r[k] ? hist_r[p1_depth_r[k]] : '0;
-      p2_pat_r[k] <= p1_incl_r[k] ? i_sfd_pat[p1_slot_r[k]] : TERN_ZERO;
+      p2_val_r[k]   <= p1_incl_r[k] ? hist_r[p1_depth_r[k]] : '0;
+      p2_pat_r[k]   <= p1_incl_r[k] ? i_sfd_pat[p1_slot_r[k]] : TERN_ZERO;
       p2_class_r[k] <= p1_in_len_r[k] ? i_sfd_pat[p1_slot_r[k]] : TERN_ZERO;
     end
   end
 
-  // class split and magnitudes
+  // class split
   logic p3_v_r;
   logic p3_last_r;
   symv_cplx_t [1:0] p3_plus_r;
@@ -197,8 +190,6 @@ module cuwb_sfd_match
   logic [1:0] p3_is_plus_r;
   logic [1:0] p3_is_minus_r;
   symv_cplx_t [1:0] p3_val_r;
-  logic [1:0][SYMV_W-1:0] p3_abs_re_r;
-  logic [1:0][SYMV_W-1:0] p3_abs_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -218,12 +209,10 @@ module cuwb_sfd_match
       p3_is_plus_r[k]  <= (p2_class_r[k] == TERN_PLUS);
       p3_is_minus_r[k] <= (p2_class_r[k] == TERN_MINUS);
       p3_val_r[k]    <= p2_val_r[k];
-      p3_abs_re_r[k] <= abs_value(p2_val_r[k].re);
-      p3_abs_im_r[k] <= abs_value(p2_val_r[k].im);
     end
   end
 
-  // pair sums and max, min
+  // pair sums
   logic p4_v_r;
   logic p4_last_r;
   sum_cplx_t p4_plus_r;
@@ -231,8 +220,6 @@ module cuwb_sfd_match
   sum_cplx_t p4_val_r;
   logic [1:0] p4_plus_cnt_r;
   logic [1:0] p4_minus_cnt_r;
-  logic [1:0][SYMV_W-1:0] p4_max_r;
-  logic [1:0][SYMV_W-1:0] p4_min_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -249,15 +236,6 @@ module cuwb_sfd_match
     p4_minus_cnt_r <= 2'(p3_is_minus_r[0]) + 2'(p3_is_minus_r[1]);
     p4_val_r.re    <= SUM_W'(p3_val_r[0].re) + SUM_W'(p3_val_r[1].re);
     p4_val_r.im    <= SUM_W'(p3_val_r[0].im) + SUM_W'(p3_val_r[1].im);
-    for (int k = 0; k < 2; k++) begin
-      if (p3_abs_re_r[k] >= p3_abs_im_r[k]) begin
-        p4_max_r[k] <= p3_abs_re_r[k];
-        p4_min_r[k] <= p3_abs_im_r[k];
-      end else begin
-        p4_max_r[k] <= p3_abs_im_r[k];
-        p4_min_r[k] <= p3_abs_re_r[k];
-      end
-    end
   end
 
   // class sums, class sizes and window sum
@@ -266,7 +244,6 @@ module cuwb_sfd_match
   sum_cplx_t wsum_r;
   logic [CNT_W-1:0] plus_cnt_r;
   logic [CNT_W-1:0] minus_cnt_r;
-  logic [SUM_W-1:0] mag_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (i_sym.valid) begin
@@ -287,369 +264,240 @@ module cuwb_sfd_match
     end
   end
 
-  // magnitude max(x, x - x/8 + y/2), with x and y the larger and smaller part
-  localparam int MAG_STAGES = 4;
-
-  logic [MAG_STAGES-1:0] mag_v_r;
-  logic [MAG_STAGES-1:0] mag_last_r;
-  logic [1:0][SYMV_W-1:0] p5_max_r;
-  logic [1:0][SYMV_W-1:0] p5_scaled_r;
-  logic [1:0][SYMV_W-1:0] p5_half_r;
-  logic [1:0][SYMV_W-1:0] p6_max_r;
-  logic [1:0][SYMV_W-1:0] p6_blend_r;
-  logic [1:0][SYMV_W-1:0] p7_mag_r;
-  logic [SYMV_W:0] p8_mag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      mag_v_r <= '0;
-    end else begin
-      mag_v_r <= {mag_v_r[MAG_STAGES-2:0], p4_v_r};
-    end
-    mag_last_r <= {mag_last_r[MAG_STAGES-2:0], p4_last_r};
-
-    for (int k = 0; k < 2; k++) begin
-      p5_max_r[k]    <= p4_max_r[k];
-      p5_scaled_r[k] <= p4_max_r[k] - (p4_max_r[k] >> 3);
-      p5_half_r[k]   <= p4_min_r[k] >> 1;
-
-      p6_max_r[k]   <= p5_max_r[k];
-      p6_blend_r[k] <= p5_scaled_r[k] + p5_half_r[k];
-
-      p7_mag_r[k] <= (p6_blend_r[k] > p6_max_r[k]) ? p6_blend_r[k] : p6_max_r[k];
-    end
-
-    p8_mag_r <= {1'b0, p7_mag_r[0]} + {1'b0, p7_mag_r[1]};
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_sym.valid) begin
-      mag_sum_r <= '0;
-    end else if (mag_v_r[MAG_STAGES-1]) begin
-      mag_sum_r <= mag_sum_r + SUM_W'(p8_mag_r);
-    end
-  end
-
   // decision pipeline
-  localparam int DEC_STAGES = 13;
+  localparam int DEC_STAGES = 17;
 
   logic [DEC_STAGES-1:0] dec_v_r;
+  logic [1:0] shift;
+
+  assign shift = (i_ref_shift == '0) ? 2'd1 : i_ref_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       dec_v_r <= '0;
     end else begin
-      dec_v_r <= {dec_v_r[DEC_STAGES-2:0], mag_v_r[MAG_STAGES-1] && mag_last_r[MAG_STAGES-1]};
+      dec_v_r <= {dec_v_r[DEC_STAGES-2:0], p4_v_r && p4_last_r};
     end
   end
 
-  localparam int LHSN_W = LHS_W + CNT_W + 1;
-  localparam int TM_W = 8 + NORM_W - 1;
-  localparam int TM_LO_W = NORM_W;
-  localparam int RHS_LO_W = 15;
-  localparam int RHSN_W = RHS_W + CNT_W;
-  localparam int SUM_SHIFT = 8;
-  localparam int CLASS_SHIFT = 9;
-  localparam int SMALL_CLASS = 3;
-
-  // reference, low half
-  logic [TOT_LO_W:0] e2_ref_lo_re_r;
-  logic [TOT_LO_W:0] e2_ref_lo_im_r;
-  logic [TOT_HI_W-1:0] e2_tot_hi_re_r;
-  logic [TOT_HI_W-1:0] e2_tot_hi_im_r;
-  logic [SUM_W-TOT_LO_W-1:0] e2_wsum_hi_re_r;
-  logic [SUM_W-TOT_LO_W-1:0] e2_wsum_hi_im_r;
-  logic [SHIFT_W-1:0] e2_shift_r;
-  sum_cplx_t e2_plus_r;
-  sum_cplx_t e2_minus_r;
-  logic [SUM_W-1:0] e2_mag_r;
-  logic [CNT_W-1:0] e2_plus_cnt_r;
-  logic [CNT_W-1:0] e2_minus_cnt_r;
-  logic [CNT_W-1:0] e2_cnt_r;
-  logic e2_plus_small_r;
-  logic e2_minus_small_r;
+  // correlation sum, counts and threshold products of the counts
+  sum_cplx_t d1_corr_r;
+  sum_cplx_t d1_plus_r;
+  sum_cplx_t d1_minus_r;
+  sum_cplx_t d1_ref_r;
+  logic [CNT_W-1:0] d1_cnt_r;
+  logic [CNT_W-1:0] d1_plus_cnt_r;
+  logic [CNT_W-1:0] d1_minus_cnt_r;
+  logic d1_plus_small_r;
+  logic d1_minus_small_r;
 
   always_ff @(posedge i_clk) begin
-    e2_ref_lo_re_r   <= {1'b0, tot_lo_re_r} - {1'b0, wsum_r.re[TOT_LO_W-1:0]};
-    e2_ref_lo_im_r   <= {1'b0, tot_lo_im_r} - {1'b0, wsum_r.im[TOT_LO_W-1:0]};
-    e2_tot_hi_re_r   <= tot_hi_re_r;
-    e2_tot_hi_im_r   <= tot_hi_im_r;
-    e2_wsum_hi_re_r  <= wsum_r.re[SUM_W-1:TOT_LO_W];
-    e2_wsum_hi_im_r  <= wsum_r.im[SUM_W-1:TOT_LO_W];
-    e2_shift_r       <= norm_shift(TOT_W'(mag_sum_r));
-    e2_plus_r        <= plus_r;
-    e2_minus_r       <= minus_r;
-    e2_mag_r         <= mag_sum_r;
-    e2_plus_cnt_r    <= plus_cnt_r;
-    e2_minus_cnt_r   <= minus_cnt_r;
-    e2_cnt_r         <= plus_cnt_r + minus_cnt_r;
-    e2_plus_small_r  <= (plus_cnt_r < CNT_W'(SMALL_CLASS));
-    e2_minus_small_r <= (minus_cnt_r < CNT_W'(SMALL_CLASS));
+    d1_corr_r.re     <= SUM_W'(((SUM_W + 1)'(plus_r.re) <<< 1) - (SUM_W + 1)'(wsum_r.re));
+    d1_corr_r.im     <= SUM_W'(((SUM_W + 1)'(plus_r.im) <<< 1) - (SUM_W + 1)'(wsum_r.im));
+    d1_plus_r        <= plus_r;
+    d1_minus_r       <= minus_r;
+    d1_ref_r.re      <= SUM_W'(ref_re);
+    d1_ref_r.im      <= SUM_W'(ref_im);
+    d1_cnt_r         <= plus_cnt_r + minus_cnt_r;
+    d1_plus_cnt_r    <= plus_cnt_r;
+    d1_minus_cnt_r   <= minus_cnt_r;
+    d1_plus_small_r  <= (plus_cnt_r < CNT_W'(SMALL_CLASS));
+    d1_minus_small_r <= (minus_cnt_r < CNT_W'(SMALL_CLASS));
   end
 
-  // reference, high half, and window scaling
-  tot_cplx_t e3_ref_r;
-  norm_cplx_t e3_plus_r;
-  norm_cplx_t e3_minus_r;
-  logic [NORM_W-2:0] e3_mag_r;
+  // common scale
+  logic [SHIFT_W-1:0] d2_shift_r;
+  sum_cplx_t d2_corr_r;
+  sum_cplx_t d2_plus_r;
+  sum_cplx_t d2_minus_r;
+  sum_cplx_t d2_ref_r;
 
   always_ff @(posedge i_clk) begin
-    e3_ref_r.re <= {
-      e2_tot_hi_re_r - TOT_HI_W'(signed'(e2_wsum_hi_re_r)) - TOT_HI_W'(e2_ref_lo_re_r[TOT_LO_W]),
-      e2_ref_lo_re_r[TOT_LO_W-1:0]
+    d2_shift_r <= norm_shift(
+        ones(
+            d1_corr_r.re
+        ) | ones(
+            d1_corr_r.im
+        ) | ones(
+            d1_plus_r.re
+        ) | ones(
+            d1_plus_r.im
+        ) | ones(
+            d1_minus_r.re
+        ) | ones(
+            d1_minus_r.im
+        ) | ones(
+            d1_ref_r.re
+        ) | ones(
+            d1_ref_r.im)
+    );
+    d2_corr_r <= d1_corr_r;
+    d2_plus_r <= d1_plus_r;
+    d2_minus_r <= d1_minus_r;
+    d2_ref_r <= d1_ref_r;
+  end
+
+  norm_cplx_t d3_corr_r;
+  norm_cplx_t d3_plus_r;
+  norm_cplx_t d3_minus_r;
+  norm_cplx_t d3_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    d3_corr_r.re  <= NORM_W'(d2_corr_r.re >>> d2_shift_r);
+    d3_corr_r.im  <= NORM_W'(d2_corr_r.im >>> d2_shift_r);
+    d3_plus_r.re  <= NORM_W'(d2_plus_r.re >>> d2_shift_r);
+    d3_plus_r.im  <= NORM_W'(d2_plus_r.im >>> d2_shift_r);
+    d3_minus_r.re <= NORM_W'(d2_minus_r.re >>> d2_shift_r);
+    d3_minus_r.im <= NORM_W'(d2_minus_r.im >>> d2_shift_r);
+    d3_ref_r.re   <= NORM_W'(d2_ref_r.re >>> d2_shift_r);
+    d3_ref_r.im   <= NORM_W'(d2_ref_r.im >>> d2_shift_r);
+  end
+
+  // projections on the reference and its energy
+  logic signed [PROD_W-1:0] d4_corr_re_r;
+  logic signed [PROD_W-1:0] d4_corr_im_r;
+  logic signed [PROD_W-1:0] d4_plus_re_r;
+  logic signed [PROD_W-1:0] d4_plus_im_r;
+  logic signed [PROD_W-1:0] d4_minus_re_r;
+  logic signed [PROD_W-1:0] d4_minus_im_r;
+  logic [PROD_W-2:0] d4_sq_re_r;
+  logic [PROD_W-2:0] d4_sq_im_r;
+
+  always_ff @(posedge i_clk) begin
+    d4_corr_re_r  <= d3_corr_r.re * d3_ref_r.re;
+    d4_corr_im_r  <= d3_corr_r.im * d3_ref_r.im;
+    d4_plus_re_r  <= d3_plus_r.re * d3_ref_r.re;
+    d4_plus_im_r  <= d3_plus_r.im * d3_ref_r.im;
+    d4_minus_re_r <= d3_minus_r.re * d3_ref_r.re;
+    d4_minus_im_r <= d3_minus_r.im * d3_ref_r.im;
+    d4_sq_re_r    <= (PROD_W - 1)'(d3_ref_r.re * d3_ref_r.re);
+    d4_sq_im_r    <= (PROD_W - 1)'(d3_ref_r.im * d3_ref_r.im);
+  end
+
+  logic signed [LHS_W-1:0] d5_lhs_r;
+  logic signed [LHS_W-1:0] d5_lhs_plus_r;
+  logic signed [LHS_W-1:0] d5_lhs_minus_r;
+  logic [PROD_W-1:0] d5_energy_r;
+
+  always_ff @(posedge i_clk) begin
+    d5_lhs_r       <= LHS_W'(d4_corr_re_r) + LHS_W'(d4_corr_im_r);
+    d5_lhs_plus_r  <= LHS_W'(d4_plus_re_r) + LHS_W'(d4_plus_im_r);
+    d5_lhs_minus_r <= LHS_W'(d4_minus_re_r) + LHS_W'(d4_minus_im_r);
+    d5_energy_r    <= PROD_W'(d4_sq_re_r) + PROD_W'(d4_sq_im_r);
+  end
+
+  // threshold times energy, in halves
+  logic [PART_W-1:0] d6_te_lo_r;
+  logic [PART_W-1:0] d6_te_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    d6_te_lo_r <= i_sfd_thr * d5_energy_r[HALF_W-1:0];
+    d6_te_hi_r <= i_sfd_thr * d5_energy_r[PROD_W-1:HALF_W];
+  end
+
+  logic [TE_W-1:0] d7_te_r;
+
+  always_ff @(posedge i_clk) begin
+    d7_te_r <= {d6_te_hi_r + PART_W'(d6_te_lo_r[PART_W-1:HALF_W]), d6_te_lo_r[HALF_W-1:0]};
+  end
+
+  // times the number of elements, in halves
+  logic [TN_PART_W-1:0] d8_all_lo_r;
+  logic [TN_PART_W-1:0] d8_all_hi_r;
+  logic [TN_PART_W-1:0] d8_plus_lo_r;
+  logic [TN_PART_W-1:0] d8_plus_hi_r;
+  logic [TN_PART_W-1:0] d8_minus_lo_r;
+  logic [TN_PART_W-1:0] d8_minus_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    d8_all_lo_r   <= d7_te_r[TE_HALF_W-1:0] * d1_cnt_r;
+    d8_all_hi_r   <= d7_te_r[TE_W-1:TE_HALF_W] * d1_cnt_r;
+    d8_plus_lo_r  <= d7_te_r[TE_HALF_W-1:0] * d1_plus_cnt_r;
+    d8_plus_hi_r  <= d7_te_r[TE_W-1:TE_HALF_W] * d1_plus_cnt_r;
+    d8_minus_lo_r <= d7_te_r[TE_HALF_W-1:0] * d1_minus_cnt_r;
+    d8_minus_hi_r <= d7_te_r[TE_W-1:TE_HALF_W] * d1_minus_cnt_r;
+  end
+
+  logic [TN_W-1:0] d9_all_r;
+  logic [TN_W-1:0] d9_plus_r;
+  logic [TN_W-1:0] d9_minus_r;
+
+  always_ff @(posedge i_clk) begin
+    d9_all_r <= {
+      d8_all_hi_r + TN_PART_W'(d8_all_lo_r[TN_PART_W-1:TE_HALF_W]), d8_all_lo_r[TE_HALF_W-1:0]
     };
-    e3_ref_r.im <= {
-      e2_tot_hi_im_r - TOT_HI_W'(signed'(e2_wsum_hi_im_r)) - TOT_HI_W'(e2_ref_lo_im_r[TOT_LO_W]),
-      e2_ref_lo_im_r[TOT_LO_W-1:0]
+    d9_plus_r <= {
+      d8_plus_hi_r + TN_PART_W'(d8_plus_lo_r[TN_PART_W-1:TE_HALF_W]), d8_plus_lo_r[TE_HALF_W-1:0]
     };
-    e3_plus_r.re  <= NORM_W'(e2_plus_r.re >>> e2_shift_r);
-    e3_plus_r.im  <= NORM_W'(e2_plus_r.im >>> e2_shift_r);
-    e3_minus_r.re <= NORM_W'(e2_minus_r.re >>> e2_shift_r);
-    e3_minus_r.im <= NORM_W'(e2_minus_r.im >>> e2_shift_r);
-    e3_mag_r      <= (NORM_W - 1)'(e2_mag_r >> e2_shift_r);
-  end
-
-  // reference scaling, threshold times magnitude sum
-  tot_cplx_t e4_ref_r;
-  logic [SHIFT_W-1:0] e4_shift_r;
-  norm_cplx_t e4_plus_r;
-  norm_cplx_t e4_minus_r;
-  logic [TM_W-1:0] e4_tm_r;
-
-  always_ff @(posedge i_clk) begin
-    logic [TOT_W-1:0] ones_re;
-    logic [TOT_W-1:0] ones_im;
-    ones_re = e3_ref_r.re ^ {TOT_W{e3_ref_r.re[TOT_W-1]}};
-    ones_im = e3_ref_r.im ^ {TOT_W{e3_ref_r.im[TOT_W-1]}};
-    e4_shift_r <= norm_shift(ones_re | ones_im);
-    e4_ref_r   <= e3_ref_r;
-    e4_plus_r  <= e3_plus_r;
-    e4_minus_r <= e3_minus_r;
-    e4_tm_r    <= i_sfd_thr * e3_mag_r;
-  end
-
-  norm_cplx_t e5_ref_r;
-  norm_cplx_t e5_plus_r;
-  norm_cplx_t e5_minus_r;
-  logic [TM_W-1:0] e5_tm_r;
-
-  always_ff @(posedge i_clk) begin
-    e5_ref_r.re <= NORM_W'(e4_ref_r.re >>> e4_shift_r);
-    e5_ref_r.im <= NORM_W'(e4_ref_r.im >>> e4_shift_r);
-    e5_plus_r   <= e4_plus_r;
-    e5_minus_r  <= e4_minus_r;
-    e5_tm_r     <= e4_tm_r;
-  end
-
-  // projections on the reference
-  logic signed [PROD_W-1:0] e6_plus_re_r;
-  logic signed [PROD_W-1:0] e6_plus_im_r;
-  logic signed [PROD_W-1:0] e6_minus_re_r;
-  logic signed [PROD_W-1:0] e6_minus_im_r;
-  logic [NORM_W-1:0] e6_abs_re_r;
-  logic [NORM_W-1:0] e6_abs_im_r;
-  logic [TM_W-1:0] e6_tm_r;
-
-  always_ff @(posedge i_clk) begin
-    e6_plus_re_r  <= e5_plus_r.re * e5_ref_r.re;
-    e6_plus_im_r  <= e5_plus_r.im * e5_ref_r.im;
-    e6_minus_re_r <= e5_minus_r.re * e5_ref_r.re;
-    e6_minus_im_r <= e5_minus_r.im * e5_ref_r.im;
-    e6_abs_re_r   <= e5_ref_r.re[NORM_W-1] ? NORM_W'(-e5_ref_r.re) : NORM_W'(e5_ref_r.re);
-    e6_abs_im_r   <= e5_ref_r.im[NORM_W-1] ? NORM_W'(-e5_ref_r.im) : NORM_W'(e5_ref_r.im);
-    e6_tm_r       <= e5_tm_r;
-  end
-
-  logic signed [LHS_W-1:0] e7_lhs_plus_r;
-  logic signed [LHS_W-1:0] e7_lhs_minus_r;
-  logic [NORM_W-1:0] e7_max_r;
-  logic [NORM_W-1:0] e7_min_r;
-  logic [TM_W-1:0] e7_tm_r;
-
-  always_ff @(posedge i_clk) begin
-    e7_lhs_plus_r  <= LHS_W'(e6_plus_re_r) + LHS_W'(e6_plus_im_r);
-    e7_lhs_minus_r <= LHS_W'(e6_minus_re_r) + LHS_W'(e6_minus_im_r);
-    if (e6_abs_re_r >= e6_abs_im_r) begin
-      e7_max_r <= e6_abs_re_r;
-      e7_min_r <= e6_abs_im_r;
-    end else begin
-      e7_max_r <= e6_abs_im_r;
-      e7_min_r <= e6_abs_re_r;
-    end
-    e7_tm_r <= e6_tm_r;
-  end
-
-  // projections times the number of nonzero elements, in halves
-  // the class sizes are read from stage 2 here and below, because they only change in the next
-  // pass, which starts after the decision
-  localparam int HI_W = LHS_W - NORM_W;
-
-  logic signed [HI_W+CNT_W:0] e8_plus_hi_r;
-  logic [NORM_W+CNT_W-1:0] e8_plus_lo_r;
-  logic signed [HI_W+CNT_W:0] e8_minus_hi_r;
-  logic [NORM_W+CNT_W-1:0] e8_minus_lo_r;
-  logic [NORM_W:0] e8_lhs_lo_r;
-  logic signed [HI_W-1:0] e8_plus_top_r;
-  logic signed [HI_W-1:0] e8_minus_top_r;
-  logic [NORM_W-1:0] e8_max_r;
-  logic [NORM_W:0] e8_blend_r;
-  logic [TM_W-1:0] e8_tm_r;
-
-  always_ff @(posedge i_clk) begin
-    logic signed [CNT_W:0] count;
-    count = signed'({1'b0, e2_cnt_r});
-    e8_plus_hi_r  <= signed'(e7_lhs_plus_r[LHS_W-1:NORM_W]) * count;
-    e8_plus_lo_r  <= e7_lhs_plus_r[NORM_W-1:0] * e2_cnt_r;
-    e8_minus_hi_r <= signed'(e7_lhs_minus_r[LHS_W-1:NORM_W]) * count;
-    e8_minus_lo_r <= e7_lhs_minus_r[NORM_W-1:0] * e2_cnt_r;
-    e8_lhs_lo_r    <= {1'b0, e7_lhs_plus_r[NORM_W-1:0]} + {1'b0, e7_lhs_minus_r[NORM_W-1:0]};
-    e8_plus_top_r  <= e7_lhs_plus_r[LHS_W-1:NORM_W];
-    e8_minus_top_r <= e7_lhs_minus_r[LHS_W-1:NORM_W];
-    e8_max_r       <= e7_max_r;
-    e8_blend_r     <= (NORM_W + 1)'(e7_max_r) - (NORM_W + 1)'(e7_max_r >> 3) + (NORM_W + 1)'(e7_min_r >> 1);
-    e8_tm_r        <= e7_tm_r;
-  end
-
-  logic signed [LHSN_W-1:0] e9_lhs_plus_r;
-  logic signed [LHSN_W-1:0] e9_lhs_minus_r;
-  logic signed [LHS_W:0] e9_lhs_r;
-  logic [NORM_W-1:0] e9_ref_mag_r;
-  logic [TM_W-1:0] e9_tm_r;
-
-  always_ff @(posedge i_clk) begin
-    e9_lhs_plus_r <= {
-      e8_plus_hi_r + (HI_W + CNT_W + 1)'(e8_plus_lo_r[NORM_W+CNT_W-1:NORM_W]),
-      e8_plus_lo_r[NORM_W-1:0]
-    };
-    e9_lhs_minus_r <= {
-      e8_minus_hi_r + (HI_W + CNT_W + 1)'(e8_minus_lo_r[NORM_W+CNT_W-1:NORM_W]),
-      e8_minus_lo_r[NORM_W-1:0]
-    };
-    e9_lhs_r <= {
-      (HI_W + 1)'(e8_plus_top_r) + (HI_W + 1)'(e8_minus_top_r) + (HI_W + 1)'(e8_lhs_lo_r[NORM_W]),
-      e8_lhs_lo_r[NORM_W-1:0]
-    };
-    e9_ref_mag_r <= (e8_blend_r > (NORM_W + 1)'(e8_max_r)) ? NORM_W'(e8_blend_r) : e8_max_r;
-    e9_tm_r      <= e8_tm_r;
-  end
-
-  // threshold product, in halves
-  logic signed [LHSN_W-1:0] e10_lhs_plus_r;
-  logic signed [LHSN_W-1:0] e10_lhs_minus_r;
-  logic signed [LHS_W:0] e10_lhs_r;
-  logic [TM_W-TM_LO_W+NORM_W-1:0] e10_rhs_hi_r;
-  logic [TM_LO_W+NORM_W-1:0] e10_rhs_lo_r;
-
-  always_ff @(posedge i_clk) begin
-    e10_lhs_plus_r  <= e9_lhs_plus_r;
-    e10_lhs_minus_r <= e9_lhs_minus_r;
-    e10_lhs_r       <= e9_lhs_r;
-    e10_rhs_hi_r    <= e9_tm_r[TM_W-1:TM_LO_W] * e9_ref_mag_r;
-    e10_rhs_lo_r    <= e9_tm_r[TM_LO_W-1:0] * e9_ref_mag_r;
-  end
-
-  logic signed [LHSN_W-1:0] e11_lhs_plus_r;
-  logic signed [LHSN_W-1:0] e11_lhs_minus_r;
-  logic signed [LHS_W:0] e11_lhs_r;
-  logic [RHS_W-1:0] e11_rhs_r;
-  logic [RHS_W:0] rhs_full;
-
-  assign rhs_full = {
-    (RHS_W - TM_LO_W + 1)'(e10_rhs_hi_r) + (RHS_W - TM_LO_W + 1)'(e10_rhs_lo_r[TM_LO_W+NORM_W-1:TM_LO_W]),
-    e10_rhs_lo_r[TM_LO_W-1:0]
-  };
-
-  always_ff @(posedge i_clk) begin
-    e11_lhs_plus_r  <= e10_lhs_plus_r;
-    e11_lhs_minus_r <= e10_lhs_minus_r;
-    e11_lhs_r       <= e10_lhs_r;
-    e11_rhs_r       <= rhs_full[RHS_W-1:0];
-  end
-
-  // threshold times the class sizes, in halves
-  logic signed [LHSN_W-1:0] e12_lhs_plus_r;
-  logic signed [LHSN_W-1:0] e12_lhs_minus_r;
-  logic signed [LHS_W:0] e12_lhs_r;
-  logic [RHS_W-SUM_SHIFT-1:0] e12_rhs_r;
-  logic [RHS_W-RHS_LO_W+CNT_W-1:0] e12_plus_hi_r;
-  logic [RHS_LO_W+CNT_W-CLASS_SHIFT-1:0] e12_plus_lo_r;
-  logic [RHS_W-RHS_LO_W+CNT_W-1:0] e12_minus_hi_r;
-  logic [RHS_LO_W+CNT_W-CLASS_SHIFT-1:0] e12_minus_lo_r;
-
-  always_ff @(posedge i_clk) begin
-    // verilator lint_off UNUSEDSIGNAL
-    // the low bits lie below the compared part of the limit
-    logic [RHS_LO_W+CNT_W-1:0] plus_lo;
-    logic [RHS_LO_W+CNT_W-1:0] minus_lo;
-    // verilator lint_on UNUSEDSIGNAL
-    plus_lo  = e11_rhs_r[RHS_LO_W-1:0] * e2_plus_cnt_r;
-    minus_lo = e11_rhs_r[RHS_LO_W-1:0] * e2_minus_cnt_r;
-    e12_lhs_plus_r  <= e11_lhs_plus_r;
-    e12_lhs_minus_r <= e11_lhs_minus_r;
-    e12_lhs_r       <= e11_lhs_r;
-    e12_rhs_r       <= e11_rhs_r[RHS_W-1:SUM_SHIFT];
-    e12_plus_hi_r   <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_plus_cnt_r;
-    e12_plus_lo_r   <= plus_lo[RHS_LO_W+CNT_W-1:CLASS_SHIFT];
-    e12_minus_hi_r  <= e11_rhs_r[RHS_W-1:RHS_LO_W] * e2_minus_cnt_r;
-    e12_minus_lo_r  <= minus_lo[RHS_LO_W+CNT_W-1:CLASS_SHIFT];
-  end
-
-  logic signed [LHSN_W-1:0] e13_lhs_plus_r;
-  logic signed [LHSN_W-1:0] e13_lhs_minus_r;
-  logic signed [LHS_W:0] e13_lhs_r;
-  logic [RHS_W-SUM_SHIFT-1:0] e13_rhs_r;
-  logic [RHSN_W-CLASS_SHIFT-1:0] e13_rhs_plus_r;
-  logic [RHSN_W-CLASS_SHIFT-1:0] e13_rhs_minus_r;
-
-  always_ff @(posedge i_clk) begin
-    e13_lhs_plus_r  <= e12_lhs_plus_r;
-    e13_lhs_minus_r <= e12_lhs_minus_r;
-    e13_lhs_r       <= e12_lhs_r;
-    e13_rhs_r       <= e12_rhs_r;
-    e13_rhs_plus_r  <= {
-      e12_plus_hi_r
-          + (RHS_W - RHS_LO_W + CNT_W)'(e12_plus_lo_r[RHS_LO_W+CNT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
-      e12_plus_lo_r[RHS_LO_W-CLASS_SHIFT-1:0]
-    };
-    e13_rhs_minus_r <= {
-      e12_minus_hi_r
-          + (RHS_W - RHS_LO_W + CNT_W)'(e12_minus_lo_r[RHS_LO_W+CNT_W-CLASS_SHIFT-1:RHS_LO_W-CLASS_SHIFT]),
-      e12_minus_lo_r[RHS_LO_W-CLASS_SHIFT-1:0]
+    d9_minus_r <= {
+      d8_minus_hi_r + TN_PART_W'(d8_minus_lo_r[TN_PART_W-1:TE_HALF_W]), d8_minus_lo_r[TE_HALF_W-1:0]
     };
   end
-
-  // comparisons, a class without elements passes and one of one or two elements needs the sign only
-  logic signed [CMP_W-1:0] lhs_scaled;
-  logic signed [CMP_W-1:0] rhs_wide;
-  logic signed [CMP_W-1:0] plus_scaled;
-  logic signed [CMP_W-1:0] minus_scaled;
-  logic signed [CMP_W-1:0] plus_limit;
-  logic signed [CMP_W-1:0] minus_limit;
-  logic plus_pass;
-  logic minus_pass;
-  logic match;
 
   // an integer times 2^k exceeds a limit exactly when it exceeds the limit shifted down by k bits,
-  // so the low bits of the limits are dropped instead of scaling the products
-  assign lhs_scaled   = CMP_W'(e13_lhs_r);
-  assign rhs_wide     = CMP_W'(e13_rhs_r);
-  assign plus_scaled  = CMP_W'(e13_lhs_plus_r);
-  assign minus_scaled = CMP_W'(e13_lhs_minus_r);
-  assign plus_limit   = e2_plus_small_r ? '0 : CMP_W'(e13_rhs_plus_r);
-  assign minus_limit  = e2_minus_small_r ? '0 : CMP_W'(e13_rhs_minus_r);
-  assign plus_pass    = (e2_plus_cnt_r == '0) || (plus_scaled > plus_limit);
-  assign minus_pass   = (e2_minus_cnt_r == '0) || (minus_scaled > minus_limit);
-  assign match        = (lhs_scaled > rhs_wide) && plus_pass && minus_pass;
+  // so the limits are shifted instead of the projections
+  logic [LIMIT_W-1:0] d10_all_r;
+  logic [LIMIT_W-1:0] d10_plus_r;
+  logic [LIMIT_W-1:0] d10_minus_r;
+
+  always_ff @(posedge i_clk) begin
+    d10_all_r   <= LIMIT_W'(d9_all_r >> (SUM_SHIFT + int'(shift)));
+    d10_plus_r  <= d1_plus_small_r ? '0 : LIMIT_W'(d9_plus_r >> (CLASS_SHIFT + int'(shift)));
+    d10_minus_r <= d1_minus_small_r ? '0 : LIMIT_W'(d9_minus_r >> (CLASS_SHIFT + int'(shift)));
+  end
+
+  // comparisons, in halves
+  typedef struct packed {
+    logic neg;
+    logic hi_gt;
+    logic hi_eq;
+    logic lo_gt;
+  } cmp_t;
+
+  function automatic cmp_t compare(input logic signed [LHS_W-1:0] lhs,
+                                   input logic [LIMIT_W-1:0] limit);
+    logic [LIMIT_W-1:0] value;
+    value = LIMIT_W'(lhs[LHS_W-2:0]);
+    compare.neg = lhs[LHS_W-1];
+    compare.hi_gt = value[LIMIT_W-1:LIMIT_HALF_W] > limit[LIMIT_W-1:LIMIT_HALF_W];
+    compare.hi_eq = value[LIMIT_W-1:LIMIT_HALF_W] == limit[LIMIT_W-1:LIMIT_HALF_W];
+    compare.lo_gt = value[LIMIT_HALF_W-1:0] > limit[LIMIT_HALF_W-1:0];
+  endfunction
+
+  function automatic logic above(input cmp_t c);
+    above = !c.neg && (c.hi_gt || (c.hi_eq && c.lo_gt));
+  endfunction
+
+  cmp_t d11_all_r;
+  cmp_t d11_plus_r;
+  cmp_t d11_minus_r;
+
+  always_ff @(posedge i_clk) begin
+    d11_all_r   <= compare(d5_lhs_r, d10_all_r);
+    d11_plus_r  <= compare(d5_lhs_plus_r, d10_plus_r);
+    d11_minus_r <= compare(d5_lhs_minus_r, d10_minus_r);
+  end
+
+  // a class without elements passes, and one of one or two elements meets a zero limit
+  logic d12_match_r;
+
+  always_ff @(posedge i_clk) begin
+    d12_match_r <= (d1_cnt_r != '0) && above(d11_all_r) &&
+        ((d1_plus_cnt_r == '0) || above(d11_plus_r)) &&
+        ((d1_minus_cnt_r == '0) || above(d11_minus_r));
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_match   <= 1'b0;
       o_timeout <= 1'b0;
+      o_loss    <= 1'b0;
     end else begin
-      o_match   <= dec_v_r[DEC_STAGES-1] && match;
-      o_timeout <= dec_v_r[DEC_STAGES-1] && !match && (count_r >= COUNT_W'(i_sfd_timeout));
+      o_match <= dec_v_r[DEC_STAGES-1] && d12_match_r;
+      o_loss <= dec_v_r[DEC_STAGES-1] && !d12_match_r && lost;
+      o_timeout <= dec_v_r[DEC_STAGES-1] && !d12_match_r && (lost || (count_r >= COUNT_W'(i_sfd_timeout)));
     end
-    if (dec_v_r[DEC_STAGES-1] && match) begin
+    if (dec_v_r[DEC_STAGES-1] && d12_match_r) begin
       o_rmarker <= last_start_r + SIDX_W'(i_sym_smp);
     end
   end
@@ -661,32 +509,42 @@ module cuwb_sfd_match
   property p_single_outcome;
     @(posedge i_clk) disable iff (!i_rst_n) !(o_match && o_timeout);
   endproperty
+  property p_loss_is_timeout;
+    @(posedge i_clk) disable iff (!i_rst_n) o_loss |-> o_timeout;
+  endproperty
   property p_scaled_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
-      dec_v_r[1] |-> ((e2_mag_r >> e2_shift_r) < SUM_W'(2 ** (NORM_W - 1)));
+      dec_v_r[3] |-> ((d2_corr_r.re >>> d2_shift_r) == SUM_W'(d3_corr_r.re))
+          && ((d2_plus_r.im >>> d2_shift_r) == SUM_W'(d3_plus_r.im))
+          && ((d2_ref_r.re >>> d2_shift_r) == SUM_W'(d3_ref_r.re));
+  endproperty
+  property p_sizes_steady;
+    @(posedge i_clk) disable iff (!i_rst_n) (dec_v_r[DEC_STAGES-1:1] != '0) |-> $stable(
+        {plus_cnt_r, minus_cnt_r}
+    );
+  endproperty
+  property p_sizes_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      dec_v_r[1] |-> ((d1_cnt_r <= CNT_W'(i_sfd_len)) && (d1_plus_cnt_r <= d1_cnt_r));
+  endproperty
+  property p_limit_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      dec_v_r[10] |-> ((d9_all_r >> (SUM_SHIFT + int'(shift))) == TN_W'(d10_all_r));
   endproperty
   a_symbol_spacing :
   assert property (p_symbol_spacing);
   a_single_outcome :
   assert property (p_single_outcome);
-  property p_sizes_steady;
-    @(posedge i_clk) disable iff (!i_rst_n) (dec_v_r != '0) |-> $stable({plus_cnt_r, minus_cnt_r});
-  endproperty
-  property p_sizes_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      dec_v_r[1] |-> ((e2_cnt_r <= CNT_W'(i_sfd_len)) && (e2_plus_cnt_r <= e2_cnt_r));
-  endproperty
-  property p_rhs_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n) dec_v_r[9] |-> !rhs_full[RHS_W];
-  endproperty
+  a_loss_is_timeout :
+  assert property (p_loss_is_timeout);
   a_scaled_in_range :
   assert property (p_scaled_in_range);
   a_sizes_steady :
   assert property (p_sizes_steady);
   a_sizes_in_range :
   assert property (p_sizes_in_range);
-  a_rhs_in_range :
-  assert property (p_rhs_in_range);
+  a_limit_in_range :
+  assert property (p_limit_in_range);
 `endif
 
 endmodule

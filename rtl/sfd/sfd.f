@@ -1,5 +1,6 @@
 rtl/sfd/cuwb_sfd_pow.sv
 rtl/sfd/cuwb_sfd_cir.sv
 rtl/sfd/cuwb_sfd_despread.sv
+rtl/sfd/cuwb_sfd_ref.sv
 rtl/sfd/cuwb_sfd_match.sv
 rtl/sfd/cuwb_sfd.sv
