@@ -66,7 +66,7 @@ Top-level cases
    * - Stream errors
      - underrun in mid-segment, early and late TLAST, stale beats after a timeout and an abort, extra beats after the last needed word, ADC gap, each followed by a packet whose polarities must match exactly
    * - Acquisition errors
-     - SFD timeout after a false preamble detection followed by a good packet in the same receive window, receive timeout in the acquisition and in the SFD search
+     - SFD timeout after a false preamble detection followed by a good packet in the same receive window, a decoy preamble without SFD whose search ends by preamble loss well before ``SFD_TIMEOUT``, receive timeout in the acquisition and in the SFD search
    * - Hostile input
      - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet, a DC offset at the ADC, energy 20 ns ahead of the first path that repeats the preamble and SFD but not the STS
    * - Registers
@@ -82,7 +82,13 @@ Further cases cover the minimum preamble at 40 ppm, a 64-symbol preamble that
 ends before the sweep reaches its bin (a receive timeout, then the full
 packet), the aligner fraction in the timestamp at +20 and -20 ppm, two
 near-equal paths 7 taps apart, the 64-symbol SFD on and off a block boundary,
-a 4-symbol SFD and an SFD timeout that restarts the sweep. Later cases put
+a 4-symbol SFD and an SFD timeout that restarts the sweep.
+``los_l31_d4_decoy_pre_loss`` sends a 64-symbol decoy preamble without SFD
+and 6,000 chips of noise ahead of the packet, with ``SFD_TIMEOUT`` 400. The
+search on the decoy must end by preamble loss (``expect_pre_loss`` 1), in
+time for the packet, which must be received within 0.3 ns. With
+``LOSS_COUNT`` 0 the model driver keeps searching on the grid of the decoy
+until the receive window ends, and the packet is lost. Later cases put
 the offset half a bin from the nearest bin centre, run a noise-only sweep
 that must not confirm, place a strong preamble 1.8 turns per block from its
 bin, follow a decoy preamble without an SFD by noise, and take the preamble
@@ -294,6 +300,9 @@ run through the same testbench.
    * - SFD timeout after a false detection, ``CNT_SFD_TO``
      - ``los_l31_d4_sfd_timeout``, ``los_l31_d4_ppm_p3_sfd_timeout`` (both with a counter write in the timeout cycle), ``los_l31_d4_sfd_timeout_weak_ref``
      - model, SFD_TIMEOUT event
+   * - Preamble loss, ``CNT_PRE_LOSS``, PRE_LOSS event
+     - ``los_l31_d4_decoy_pre_loss`` (counter write in the loss cycle), ``los_l31_d4_decoy_sfd_timeout200``, ``los_l31_d4_sfd_timeout_seed31007``
+     - model, ``expect_pre_loss``
    * - Preamble CIR of 1,024 taps, CIR readout window
      - every case (four pages, both fields)
      - model, word by word

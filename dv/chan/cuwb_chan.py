@@ -38,6 +38,7 @@ REG_FP_CFG = 0x064
 REG_FP_CONS = 0x068
 REG_RX_TIMEOUT = 0x06C
 REG_NBI_CFG = 0x070
+REG_SFD_LOSS = 0x074
 REG_FP_EDGE = 0x078
 REG_PRE_CODE0 = 0x080
 REG_SFD_PAT0 = 0x0A0
@@ -107,6 +108,7 @@ OPTIONAL_REGS = {
     REG_FP_CFG: [("noise_factor", 0, 0xB0), ("peak_frac", 8, 0x04), ("quantile", 16, 32), ("run_len", 24, 1)],
     REG_FP_CONS: [("cons_taps", 0, 8), ("cons_pow", 8, 0x40), ("rel_frac", 16, 0x80)],
     REG_NBI_CFG: [("nbi_en", 0, 1), ("nbi_thr", 8, 96), ("nbi_mu", 16, 1)],
+    REG_SFD_LOSS: [("loss_frac", 0, 0x60), ("loss_count", 8, 8), ("ref_shift", 16, 2)],
     REG_FP_EDGE: [("edge_curv", 0, 223)],
 }
 
