@@ -356,6 +356,16 @@ rotated ones, both at the cost of more false matches on noise. Holding ``R``
 while the loss count is non-zero lowered the false matches and lost more
 faded and rotated packets.
 
+A search that starts after the preamble has ended has only noise to build
+``R`` from, so its windows are judged against noise as with the rule that
+this one replaces. This happens after a confirmation on noise or on the last
+block of a short preamble. With no preamble symbol in the search, 91% of such
+searches matched on noise before the loss ended them, and with a single
+preamble symbol at 20 dB 2.1% (``--study start --seed 1001``). Gating the
+match on the coherence of ``R`` against a leaky sum of symbol magnitudes
+lowered the first figure only to 84%, because a reference of a few noise
+symbols is nearly coherent, so it was left out.
+
 Residual frequency
 ------------------
 

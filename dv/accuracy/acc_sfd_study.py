@@ -64,7 +64,7 @@ def stream(rng, count, pre, pattern, snr_db, rot_deg, fade, sts):
     return value + noise
 
 
-def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, shift=None, old=False, hold=False):
+def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, shift=None, old=False, hold=False, coherence=None):
     # floating-point form of the decision: returns, per packet, the symbol of
     # the first match (0 for none), the loss symbol and the per-window pass
     # flags when stop is False
@@ -79,6 +79,7 @@ def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, 
     n = n_p + n_n
     weight = np.where(plus, 1.0, np.where(minus, -1.0, -1.0))
     ref = np.zeros(count, dtype=complex)
+    level = np.zeros(count)
     lost_count = np.zeros(count, dtype=int)
     match_at = np.zeros(count, dtype=int)
     loss_at = np.zeros(count, dtype=int)
@@ -92,10 +93,14 @@ def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, 
                 ref = ref + u
             else:
                 proj = gain * np.real(u * np.conj(ref))
-                lost = proj < loss_frac * np.abs(ref) ** 2
+                if coherence is None:
+                    lost = proj < loss_frac * np.abs(ref) ** 2
+                else:
+                    lost = proj < loss_frac * np.abs(ref) * level
                 lost_count = np.where(lost, lost_count + 1, np.maximum(lost_count - 1, 0))
                 keep = ~lost & ((lost_count == 0) | (not hold))
                 ref = np.where(keep, ref - ref / gain + u, ref)
+                level = np.where(keep, level - level / gain + np.abs(u), level)
         lo = j - k + 1
         window = np.zeros((count, k), dtype=complex)
         take = max(lo, first)
@@ -108,10 +113,16 @@ def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, 
             energy = np.abs(window).sum(axis=1) * np.abs(ref)
             scale = n
             total = a + b
-        else:
+        elif coherence is None:
             energy = np.abs(ref) ** 2 / gain
             scale = n
+        else:
+            # amplitude from the leaky magnitude sum, and no match on an incoherent reference
+            energy = np.abs(ref) * level / gain
+            scale = n
         ok = np.real(total * np.conj(ref)) > thr * energy * (scale if not old else 1)
+        if coherence is not None and not old:
+            ok &= np.abs(ref) >= coherence * level
         for size, cls in ((n_p, a), (n_n, b)):
             proj = np.real(cls * np.conj(ref))
             if size == 0:
@@ -243,6 +254,20 @@ def main():
                             print(f"{name} thr {thr:.3f} {snr_db:4.1f} dB rot {rot:3.1f} fade {int(fade)}: "
                                   + " ".join(f"{key} {val:.3f}" for key, val in res.items()))
                 args.thr = saved
+        return
+
+    if args.study == "start":
+        # a search that starts on noise, as after a false confirmation or a
+        # confirmation at the very end of a preamble, with and without a
+        # coherence gate on the reference
+        for coherence in (None, 0.75):
+            for lead in (0, 1, 2, 4):
+                rng_lead = np.random.default_rng(args.seed + lead)
+                v = stream(rng_lead, args.count, lead, None, 20.0, 0.0, False, False)
+                match_at, loss_at, _ = search(v, patterns["k8"], args.thr, args.loss_frac, args.loss_count, 400,
+                                              shift=args.ref_shift, coherence=coherence)
+                print(f"gate {coherence} preamble symbols {lead}: match {np.mean(match_at > 0):.3f} "
+                      f"loss {np.mean(loss_at > 0):.3f}")
         return
 
     if args.study == "long":
