@@ -238,6 +238,30 @@ on.
 
    make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout" TB_SEED_FIRST=31001 TB_SEED_COUNT=50
 
+The three SFD timeout cases ran with 50 case seeds each on the SFD rule with
+the preamble reference (``make test-seeds TB_JOBS=2 TB_SEED_CASES="los_l31_d4_sfd_timeout
+los_l31_d4_ppm_p3_sfd_timeout los_l31_d4_decoy_sfd_timeout200"
+TB_SEED_FIRST=31001 TB_SEED_COUNT=50``). Every run was bit-exact with the
+model. In 68 of the 100 runs with a counter step the first search ended by
+preamble loss, in the other 32 by the SFD timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Case
+     - Seeds 31001 to 31050
+     - Failing seeds
+   * - ``los_l31_d4_sfd_timeout``
+     - 50 passed
+     - none
+   * - ``los_l31_d4_ppm_p3_sfd_timeout``
+     - 48 passed
+     - 31029 and 31041, kept as case files. After the timeout the 32-symbol preamble of the packet is confirmed too late for a qualified pass or a settled frequency ahead of the SFD (``RES_FREQ`` 8,878 and 17,331 against 403), so the packet reports ``PRE_NONE`` and ``INCONSISTENT`` and a first path 31.7 ns and 14.8 ns early. The model of the previous SFD rule gives the same result on both seeds.
+   * - ``los_l31_d4_decoy_sfd_timeout200``
+     - 50 passed
+     - none
+
 Features at the top level
 -------------------------
 
