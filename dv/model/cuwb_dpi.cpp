@@ -129,9 +129,9 @@ long long cuwb_model_trace(int kind, int index, int field) {
     }
     case CUWB_TRACE_SYMBOL: {
       const SymbolTrace& s = m.sfd.symbols[index];
-      const long long values[] = {s.index, s.start, s.val.re, s.val.im, s.cycle, s.match, s.lhs, s.rhs, s.lost,
-                                  s.loss_count};
-      return field >= 0 && field < 10 ? values[field] : 0;
+      const long long values[] = {s.index, s.start, s.val.re, s.val.im, s.cycle,     s.match,
+                                  s.lhs,   s.rhs,   s.lost,   s.loss_count, s.run_index};
+      return field >= 0 && field < 11 ? values[field] : 0;
     }
     case CUWB_TRACE_PASS:
       return m.sfd.pass_blocks[index];

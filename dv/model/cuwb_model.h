@@ -96,7 +96,7 @@ long long cuwb_model_fp_result(int field);
                                // 5 det, 6 evaluated, 7 outcome, 8 symbol count, 9 qualified, 10 metric,
                                // 11 candidate window lag or -1, 12 candidate test
 #define CUWB_TRACE_SYMBOL 3    // index symbol: 0 number, 1 start, 2 re, 3 im, 4 cycle, 5 match, 6 lhs, 7 rhs,
-                               // 8 lost, 9 loss count
+                               // 8 lost, 9 loss count, 10 index in the run
 #define CUWB_TRACE_PASS 4      // index pass: 0 block
 #define CUWB_TRACE_PRE_FP 5    // index preamble evaluation: 0 cycle of the last tap, 1 tap or -1 for none, 2 block end sample
 #define CUWB_TRACE_FREEZE 6    // index 0 if frozen: 0 freeze cycle, 1 tap F, 2 F from a pass result

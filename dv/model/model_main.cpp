@@ -86,11 +86,11 @@ void print_trace(const Model& m, bool full) {
     std::printf("\n");
   }
 
-  std::printf("\n# symbols: number start re im cycle match lhs rhs lost loss_count\n");
+  std::printf("\n# symbols: number start re im cycle match lhs rhs lost loss_count run_index\n");
   for (const SymbolTrace& s : m.sfd.symbols)
-    std::printf("symbol %d %u %lld %lld %lld %d %lld %lld %d %d\n", s.index, s.start, (long long)s.val.re,
+    std::printf("symbol %d %u %lld %lld %lld %d %lld %lld %d %d %d\n", s.index, s.start, (long long)s.val.re,
                 (long long)s.val.im, (long long)s.cycle, s.match, (long long)s.lhs, (long long)s.rhs, s.lost,
-                s.loss_count);
+                s.loss_count, s.run_index);
 
   std::printf("\n# preamble passes and first paths\n");
   for (int64_t block : m.sfd.pass_blocks) std::printf("pass block %lld\n", (long long)block);

@@ -17,6 +17,12 @@ int bit_length(uint64_t value) {
 
 int64_t ones(int64_t a) { return a >= 0 ? a : -a - 1; }
 
+int64_t magnitude(const Cplx& z) {
+  int64_t x = std::max(std::llabs(z.re), std::llabs(z.im));
+  int64_t y = std::min(std::llabs(z.re), std::llabs(z.im));
+  return std::max(x, x - (x >> 3) + (y >> 1));
+}
+
 }  // namespace
 
 void Sfd::arm(const Config& config, const ChipRecord* record) {
@@ -29,9 +35,9 @@ void Sfd::arm(const Config& config, const ChipRecord* record) {
   confirm_cycle_ = -1;
   next_start_ = 0;
   sym_index_ = 0;
-  values_.clear();
-  ref_ = Cplx();
-  loss_count_ = 0;
+  start_run();
+  run_pending_ = false;
+  last_freq_ = 0;
   decided_ = false;
   passes_ = 0;
   in_pass_ = false;
@@ -50,6 +56,17 @@ void Sfd::arm(const Config& config, const ChipRecord* record) {
   losses = 0;
 }
 
+void Sfd::start_run() {
+  values_.clear();
+  ref_ = Cplx();
+  step_sum_ = 0;
+  loss_count_ = 0;
+  kept_ = 0;
+  entered_ = false;
+}
+
+bool Sfd::settled() const { return kept_ >= (1 << (std::max(1, cfg_.ref_shift) + 1)); }
+
 // The symbol that has just left the window is tested against the reference
 // before it may enter it, so the SFD never counts towards a loss while the
 // window is aligned with it.
@@ -60,13 +77,22 @@ void Sfd::update_reference(const Cplx& u, SymbolTrace& trace) {
   Cplx y{clamp(u.re >> w, -2048, 2047), clamp(u.im >> w, -2048, 2047)};
   int64_t projection = y.re * r.re + y.im * r.im;
   int64_t energy = r.re * r.re + r.im * r.im;
-  bool lost = (int64_t(1) << (8 + s)) * projection < int64_t(cfg_.loss_frac) * energy;
+  bool lost = settled() && (int64_t(1) << (8 + s)) * projection < int64_t(cfg_.loss_frac) * energy;
   trace.lost = lost;
+
+  // step floor, from every entering symbol
+  int64_t step = entered_ ? magnitude(Cplx{u.re - previous_.re, u.im - previous_.im}) : 0;
+  step_sum_ = step_sum_ - (step_sum_ >> s) + step;
+  check_unsigned(uint64_t(step_sum_), 21, "reference step floor");
+  previous_ = u;
+  entered_ = true;
+
   if (lost) {
     loss_count_ = std::min(loss_count_ + 1, 255);
     return;
   }
   loss_count_ = std::max(loss_count_ - 1, 0);
+  kept_ = std::min(kept_ + 1, 16);
   ref_.re = ref_.re - (ref_.re >> s) + u.re;
   ref_.im = ref_.im - (ref_.im >> s) + u.im;
   check_signed(ref_.re, 20, "preamble reference");
@@ -120,7 +146,8 @@ bool Sfd::decide(int j, SymbolTrace& trace) {
   bool corr_ok = (int64_t(1) << (8 + s)) * lhs > thr * n * energy;
   trace.lhs = (int64_t(1) << (8 + s)) * lhs;
   trace.rhs = thr * n * energy;
-  return n > 0 && corr_ok && class_ok(n_plus, lhs_plus) && class_ok(n_minus, lhs_minus);
+  bool reference_ok = settled() && magnitude(ref_) >= step_sum_;
+  return n > 0 && reference_ok && corr_ok && class_ok(n_plus, lhs_plus) && class_ok(n_minus, lhs_minus);
 }
 
 void Sfd::despread(int64_t t, uint32_t chip) {
@@ -140,8 +167,13 @@ void Sfd::despread(int64_t t, uint32_t chip) {
     }
     check_signed(value.re, SYMV_W, "symbol value");
     check_signed(value.im, SYMV_W, "symbol value");
+    if (run_pending_) {
+      start_run();
+      run_pending_ = false;
+    }
     values_.push_back(value);
     ++sym_index_;
+    int run_index = int(values_.size());
 
     SymOut out;
     out.valid = true;
@@ -151,12 +183,13 @@ void Sfd::despread(int64_t t, uint32_t chip) {
 
     SymbolTrace trace;
     trace.index = sym_index_;
+    trace.run_index = run_index;
     trace.start = out.start;
     trace.val = value;
     trace.cycle = t;
-    if (sym_index_ > cfg_.sfd_len) update_reference(values_[sym_index_ - cfg_.sfd_len - 1], trace);
+    if (run_index > cfg_.sfd_len) update_reference(values_[run_index - cfg_.sfd_len - 1], trace);
     trace.loss_count = loss_count_;
-    trace.match = decide(sym_index_, trace);
+    trace.match = decide(run_index, trace);
     symbols.push_back(trace);
 
     if (trace.match) {
@@ -195,6 +228,13 @@ void Sfd::cycle(int64_t t, const Smp& smp, const BlkBeat& blk, const AcqEvt& acq
   }
   if (state_ == IDLE) return;
 
+  // A carrier step of 1/64 turn per symbol or more starts a new run at the
+  // first symbol whose output comes 4 cycles after the step or later.
+  int64_t freq_step = std::llabs(acq_evt.freq - last_freq_);
+  last_freq_ = acq_evt.freq;
+  if (state_ == SEARCH && t > confirm_cycle_ && !decided_ && freq_step * n_ >= (int64_t(1) << 18))
+    run_pending_ = true;
+
   // match or timeout raised in this cycle
   SfdEvt now = evt(t);
   if (now.match && state_ == SEARCH) {
@@ -208,9 +248,8 @@ void Sfd::cycle(int64_t t, const Smp& smp, const BlkBeat& blk, const AcqEvt& acq
     } else {
       ++timeouts;
     }
-    values_.clear();
-    ref_ = Cplx();
-    loss_count_ = 0;
+    start_run();
+    run_pending_ = false;
     sym_index_ = 0;
     passes_ = 0;
     decided_ = false;
@@ -225,9 +264,8 @@ void Sfd::cycle(int64_t t, const Smp& smp, const BlkBeat& blk, const AcqEvt& acq
     while (start < limit) start += n_;
     next_start_ = start;
     sym_index_ = 0;
-    values_.clear();
-    ref_ = Cplx();
-    loss_count_ = 0;
+    start_run();
+    run_pending_ = false;
     decided_ = false;
     state_ = SEARCH;
   } else if (state_ == SEARCH && t > confirm_cycle_ && smp.valid) {

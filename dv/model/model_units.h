@@ -331,6 +331,7 @@ struct CirBeat {
 
 struct SymbolTrace {
   int index = 0;
+  int run_index = 0;
   uint32_t start = 0;
   Cplx val;
   int64_t cycle = 0;
@@ -362,6 +363,8 @@ class Sfd {
  private:
   enum State { IDLE, WAIT, SEARCH, FINISH };
   void despread(int64_t t, uint32_t chip);
+  void start_run();
+  bool settled() const;
   void update_reference(const Cplx& u, SymbolTrace& trace);
   bool decide(int j, SymbolTrace& trace);
 
@@ -375,7 +378,13 @@ class Sfd {
   int sym_index_ = 0;
   std::vector<Cplx> values_;
   Cplx ref_;
+  Cplx previous_;
+  bool entered_ = false;
+  int64_t step_sum_ = 0;
   int loss_count_ = 0;
+  int kept_ = 0;
+  bool run_pending_ = false;
+  int64_t last_freq_ = 0;
   int passes_ = 0;
   bool in_pass_ = false;
   int pass_lag_ = 0;
