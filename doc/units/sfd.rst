@@ -163,10 +163,15 @@ reached ``g_1`` when the search ends.
 SFD matcher
 -----------
 
-Every symbol ``j`` is followed by one decision over the window of the last
-``K`` symbols, ``v_{j-K+1}`` to ``v_j``. Pattern element ``s[i]`` is paired
-with ``v_{j-K+1+i}``. Window positions before symbol 1 hold nothing and
-contribute zero to every sum. The window is judged against the preamble
+The symbols of a search form one run, which starts at the confirmation and
+starts again at a frequency step (see Frequency step). Within the run the
+symbols are renumbered ``i = 1, 2, ...``, and below ``v_i`` is the value of
+the run's symbol ``i``. The symbol count ``j`` of the SFD timeout counts from
+the confirmation and is not affected by a new run. Every symbol ``i`` is
+followed by one decision over the window of the last ``K`` symbols of the
+run, ``v_{i-K+1}`` to ``v_i``. Pattern element ``s[k]`` is paired with
+``v_{i-K+1+k}``. Window positions before symbol 1 of the run hold nothing
+and contribute zero to every sum. The window is judged against the preamble
 reference ``R`` of the next section, which holds only symbols before the
 window and carries both the phase and the amplitude of the preamble. The
 score of a window is its correlation with the pattern projected onto ``R``,
@@ -175,14 +180,14 @@ scores near zero however weak it is.
 
 The positive, negative and zero elements of the pattern form three classes,
 with ``n_p``, ``n_n`` and ``n_z`` the number of +1, -1 and 0 elements among
-``s[0]`` to ``s[K-1]`` and ``n = n_p + n_n``. Let ``s = max(1, REF_SHIFT)``.
-The decision for symbol ``j`` uses ``R`` after the update by symbol ``j``
-(see below) and is computed as follows.
+``s[0]`` to ``s[K-1]`` and ``n = n_p + n_n``. Let ``sr = max(1, REF_SHIFT)``.
+The decision for symbol ``i`` uses ``R``, ``T`` and ``kept`` after the update
+by symbol ``i`` (see below) and is computed as follows.
 
 #. Exact window sums, complex and 23 bits per part, are ``A``, the sum of
-   ``v_{j-K+1+i}`` over the positions with ``s[i] = +1``, ``B``, minus the sum
-   over the positions with ``s[i] = -1``, ``Z``, the sum over the positions
-   with ``s[i] = 0``, and ``C = A + B - Z``.
+   ``v_{i-K+1+k}`` over the positions with ``s[k] = +1``, ``B``, minus the sum
+   over the positions with ``s[k] = -1``, ``Z``, the sum over the positions
+   with ``s[k] = 0``, and ``C = A + B - Z``.
 #. For the scaling, ``q`` is the bitwise OR of ``ones(x)`` over the eight
    parts ``x`` of ``R``, ``C``, ``A`` and ``B``, with ``ones(x) = x`` for
    ``x >= 0`` and ``-x - 1`` otherwise, ``nq`` is the bit length of ``q`` (0
@@ -192,18 +197,19 @@ The decision for symbol ``j`` uses ``R`` after the update by symbol ``j``
 #. ``lhs = c.re * r.re + c.im * r.im``, ``lhs_p = a.re * r.re + a.im * r.im``
    and ``lhs_n = b.re * r.re + b.im * r.im`` (25 bits, signed), and
    ``e = r.re^2 + r.im^2`` (24 bits, unsigned).
-#. The correlation test passes when ``2^(8+s) * lhs > SFD_THR * n * e``.
+#. The correlation test passes when ``2^(8+sr) * lhs > SFD_THR * n * e``.
 #. The positive class passes when ``n_p = 0``, when ``n_p`` is 1 or 2 and
    ``lhs_p > 0``, or when ``n_p >= 3`` and
-   ``2^(9+s) * lhs_p > SFD_THR * n_p * e``. The negative class passes under
+   ``2^(9+sr) * lhs_p > SFD_THR * n_p * e``. The negative class passes under
    the same conditions with ``n_n`` and ``lhs_n``.
-#. The window matches when ``n > 0`` and the correlation test and both
-   classes pass.
+#. The window matches when ``n > 0``, ``kept >= 2^(sr+1)``,
+   ``mag(R) >= T`` and the correlation test and both classes pass.
 
-Every product and comparison is exact. Because ``R`` settles at ``2^s``
-times the preamble symbol, ``|R| / 2^s`` is the preamble amplitude ``a``, and
+Every product and comparison is exact. Because ``R`` settles at ``2^sr``
+times the preamble symbol, ``|R| / 2^sr`` is the preamble amplitude ``a``, and
 the correlation test reads ``Re(C * conj(R)) / |R| > (SFD_THR / 256) * n *
-a``. A window aligned with the SFD scores about 1 without noise, less the
+a``. The conditions on ``kept`` and ``T`` are described with the reference
+below. A window aligned with the SFD scores about 1 without noise, less the
 cosine of any phase turn between ``R`` and the window. A window of noise
 scores zero on average, with a spread of ``sqrt((n + n_z) / 2) / (n * a)``
 for unit noise per symbol. With ``R`` zero, or without a nonzero pattern
@@ -249,7 +255,7 @@ at the lowest SNR of the requirements. A window of preamble alone scores
 above 0.67.
 
 On a match ``o_evt.match`` is high for one cycle and ``o_evt.rmarker`` is
-``g_j + N``, the start of the grid symbol after the last SFD symbol.
+``g_j + N``, with ``j`` the symbol count of the matching symbol, the start of the grid symbol after the last SFD symbol.
 ``rmarker`` holds its value until the next match. The match is asserted
 exactly 58 cycles after the cycle in which ``i_smp`` delivered the last
 element sample of symbol ``j`` (54 cycles after its ``o_sym``), with the same
@@ -258,35 +264,59 @@ rule for a skipped chip as above.
 Preamble reference and loss
 ---------------------------
 
-``R`` is a leaky sum of the symbols that have left the window, and ``h`` a
-loss count. Both are zero at the confirmation. For every symbol ``j > K`` the
-symbol ``u = v_{j-K}``, which has just left the window, is tested against
-``R`` and then enters it, before the decision for symbol ``j``:
+``R`` is a leaky sum of the symbols that have left the window, ``T`` a leaky
+sum of the magnitude of the step between successive such symbols, ``h`` a
+loss count and ``kept`` the number of kept symbols, saturating at 16. All four
+are zero at the start of a run. The magnitude measure of a complex value
+``z``, with ``x`` the larger and ``y`` the smaller of ``|z.re|`` and
+``|z.im|``, is
+
+.. code-block:: text
+
+   mag(z) = max(x, x - (x >> 3) + (y >> 1))
+
+and lies within about 3% of ``|z|``. For every symbol ``i > K`` of the run,
+the symbol ``u = v_{i-K}``, which has just left the window, is tested against
+``R`` and then enters, before the decision for symbol ``i``:
 
 #. ``nR`` is the bit length of ``ones(R.re) | ones(R.im)`` and
    ``w = max(0, nR - 11)``. ``r = R >>> w`` per part, and
    ``y = clamp(u >>> w, -2048, 2047)`` per part.
 #. ``p = y.re * r.re + y.im * r.im`` (25 bits, signed) and
    ``e = r.re^2 + r.im^2`` (24 bits, unsigned).
-#. ``u`` is lost when ``2^(8+s) * p < LOSS_FRAC * e``, that is when its
-   projection onto ``R`` is below ``LOSS_FRAC / 256`` of the preamble
-   amplitude. With ``R`` zero no symbol is lost.
-#. A lost symbol sets ``h = min(h + 1, 255)`` and leaves ``R`` unchanged. A
-   kept symbol sets ``h = max(h - 1, 0)`` and
-   ``R = R - (R >>> s) + u`` per part.
+#. ``u`` is lost when ``kept >= 2^(sr+1)`` and ``2^(8+sr) * p < LOSS_FRAC * e``,
+   that is when its projection onto a settled ``R`` is below
+   ``LOSS_FRAC / 256`` of the preamble amplitude.
+#. A lost symbol sets ``h = min(h + 1, 255)`` and leaves ``R`` and ``kept``
+   unchanged. A kept symbol sets ``h = max(h - 1, 0)``,
+   ``kept = min(kept + 1, 16)`` and ``R = R - (R >>> sr) + u`` per part.
+#. Every entering symbol, lost or kept, sets ``T = T - (T >> sr) + m`` with
+   ``m = mag(u - u')``, where ``u'`` is the symbol that entered before ``u``
+   in the same run, and ``m = 0`` for the first symbol to enter in a run.
+   The difference is exact in 18 bits per part.
 
-For symbols ``j <= K`` nothing enters and ``R`` and ``h`` keep their values.
-``R`` is 20 bits per part and cannot overflow, because
-``|R| <= 2^s * 64,898`` follows from ``|u| <= 64,897`` and the floor of the
-shift. The weight of a symbol in ``R`` falls by ``1 - 2^-s`` with every kept
-symbol after it, so ``R`` settles at ``2^s`` times a steady preamble symbol
-and trails the window by about ``(K + 2^(s+1) - 1) / 2`` symbols at its
-centre.
+For symbols ``i <= K`` nothing enters and ``R``, ``T``, ``h`` and ``kept`` keep
+their values. ``R`` is 20 bits per part and ``T`` 21 bits unsigned, and
+neither can overflow, because ``|R| <= 2^sr * 64,898`` follows from
+``|u| <= 64,897`` and the floor of the shift, and ``T`` is bounded by
+``2^sr`` times the largest ``m``. The weight of a symbol in ``R`` falls by
+``1 - 2^-sr`` with every kept symbol after it, so ``R`` settles at ``2^sr``
+times a steady preamble symbol and trails the window by about
+``(K + 2^(sr+1) - 1) / 2`` symbols at its centre.
 
-The search ends by preamble loss after the decision for symbol ``j`` when
-that decision is not a match, ``LOSS_COUNT`` is not zero and
+``R`` holds only ``1 - (1 - 2^-sr)^kept`` of its settled value after ``kept`` kept
+symbols, which would lower the threshold to a quarter at the first decision.
+No symbol is lost and no window matches until ``kept`` reaches ``2^(sr+1)``, by
+which ``R`` holds 90% of its value at ``sr = 2``. ``T`` settles at ``2^sr``
+times the mean step between symbols, which for noise alone is about 1.25
+times the noise amplitude and for a steady preamble much less. The condition
+``mag(R) >= T`` therefore holds for a preamble down to about 2 dB per symbol
+and fails for a reference built from noise, as after a confirmation on noise.
+
+The search ends by preamble loss after the decision for a symbol when that
+decision is not a match, ``LOSS_COUNT`` is not zero and
 ``h >= LOSS_COUNT``. ``o_evt.timeout`` and ``o_evt.loss`` are then high for
-one cycle, 58 cycles after the last element sample of symbol ``j``, as a
+one cycle, 58 cycles after the last element sample of the symbol, as a
 match would be. A loss and a timeout due for the same symbol give the loss.
 The count rises by one for a lost symbol and falls by one for a kept one, so
 occasional weak symbols of a faded preamble cancel, while noise after the
@@ -366,12 +396,32 @@ match on the coherence of ``R`` against a leaky sum of symbol magnitudes
 lowered the first figure only to 84%, because a reference of a few noise
 symbols is nearly coherent, so it was left out.
 
+Frequency step
+--------------
+
+Symbols despread between the confirmation and the estimate command of
+``cuwb_acq`` turn at the offset of the carrier from the confirmed bin, up to
+half a turn per block (22.5 degrees per symbol) with bins of one turn. A
+reference built from them would point away from the corrected symbols that
+follow. The unit therefore starts a new run when the acquisition steps the
+carrier frequency by a large amount.
+
+Let ``F(t)`` be ``i_acq_evt.freq`` in cycle ``t``. In every cycle ``t`` in
+the search state, a step with ``|F(t) - F(t-1)| * N >= 2^18``, at least
+1/64 turn per symbol, makes a new run pending. The run starts at the first symbol
+whose ``o_sym.valid`` is in cycle ``t + 4`` or later: that symbol becomes
+symbol 1 of the new run, and ``R``, ``T``, ``h`` and ``kept`` are cleared
+before it is processed. A decision in progress is made with the old state. A
+pending run is dropped at the match, the timeout, the preamble loss, ``arm``
+and ``abort``. The loop commands of ``cuwb_acq`` change the increment by at
+most 1/16 turn per block (2.8 degrees per symbol) and never start a run.
+
 Residual frequency
 ------------------
 
 A carrier rotation left by the tracking turns ``R`` against the window by the
 rotation per symbol times the distance between their centres, about
-``(K + 2^(s+1) - 1) / 2`` symbols. The carrier loop brings the residual below
+``(K + 2^(sr+1) - 1) / 2`` symbols. The carrier loop brings the residual below
 990 Hz (0.37 degree per symbol of 1,018 ns) after its first sixteen updates,
 and it pulls in a residual of up to 1/8 turn per block, 5.6 degrees per
 symbol, left by the frequency estimate. The design figure is therefore 5.6
