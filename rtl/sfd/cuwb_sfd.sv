@@ -103,6 +103,8 @@ module cuwb_sfd
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (kill || match || timeout),
+      .i_search     (state_r == ST_SEARCH),
+      .i_freq       (i_acq_evt.freq),
       .i_sym        (o_sym),
       .i_sym_smp    (sym_smp_r),
       .i_sfd_len    (i_cfg.sfd_len),

@@ -1,22 +1,24 @@
 module cuwb_sfd_match
   import cuwb_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_flush,
-    input  sym_t                     i_sym,
-    input  logic  [         LAG_W:0] i_sym_smp,
-    input  logic  [   SFD_LEN_W-1:0] i_sfd_len,
-    input  tern_t [     SFD_MAX-1:0] i_sfd_pat,
-    input  logic  [             7:0] i_sfd_thr,
-    input  logic  [    SFD_TO_W-1:0] i_sfd_timeout,
-    input  logic  [ LOSS_FRAC_W-1:0] i_loss_frac,
-    input  logic  [LOSS_COUNT_W-1:0] i_loss_count,
-    input  logic  [ REF_SHIFT_W-1:0] i_ref_shift,
-    output logic                     o_match,
-    output logic                     o_timeout,
-    output logic                     o_loss,
-    output logic  [      SIDX_W-1:0] o_rmarker
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_flush,
+    input  logic                           i_search,
+    input  logic signed [       NCO_W-1:0] i_freq,
+    input  sym_t                           i_sym,
+    input  logic        [         LAG_W:0] i_sym_smp,
+    input  logic        [   SFD_LEN_W-1:0] i_sfd_len,
+    input  tern_t       [     SFD_MAX-1:0] i_sfd_pat,
+    input  logic        [             7:0] i_sfd_thr,
+    input  logic        [    SFD_TO_W-1:0] i_sfd_timeout,
+    input  logic        [ LOSS_FRAC_W-1:0] i_loss_frac,
+    input  logic        [LOSS_COUNT_W-1:0] i_loss_count,
+    input  logic        [ REF_SHIFT_W-1:0] i_ref_shift,
+    output logic                           o_match,
+    output logic                           o_timeout,
+    output logic                           o_loss,
+    output logic        [      SIDX_W-1:0] o_rmarker
 );
 
   localparam int SUM_W = 23;
@@ -40,6 +42,12 @@ module cuwb_sfd_match
   localparam int SUM_SHIFT = 8;
   localparam int CLASS_SHIFT = 9;
   localparam int SMALL_CLASS = 3;
+  localparam int FILL_W = SFD_LEN_W;
+  localparam int DELTA_W = NCO_W + 1;
+  localparam int DELTA_HALF_W = NCO_W / 2;
+  localparam int STEP_PROD_W = DELTA_HALF_W + LAG_W + 1;
+  // a frequency step of 2^18 / 2^24 cycle per sample over a symbol of N samples is 1/64 turn
+  localparam int STEP_TURN_SHIFT = 18;
 
   typedef struct packed {
     logic signed [SUM_W-1:0] re;
@@ -89,28 +97,89 @@ module cuwb_sfd_match
     end
   end
 
+  // frequency step, pipelined, so a step in cycle t restarts the run from cycle t + 4
+  logic signed [NCO_W-1:0] freq_prev_r;
+  logic f1_search_r;
+  logic signed [DELTA_W-1:0] f1_up_r;
+  logic [NCO_W-1:0] f1_down_r;
+  logic f2_search_r;
+  logic [NCO_W-1:0] f2_delta_r;
+  logic f3_search_r;
+  logic [STEP_PROD_W-1:0] f3_lo_r;
+  logic [STEP_PROD_W-1:0] f3_hi_r;
+  logic restart_pending_r;
+  logic restart;
+
+  always_ff @(posedge i_clk) begin
+    freq_prev_r <= i_freq;
+    f1_up_r     <= DELTA_W'(i_freq) - DELTA_W'(freq_prev_r);
+    f1_down_r   <= NCO_W'(DELTA_W'(freq_prev_r) - DELTA_W'(i_freq));
+    f2_delta_r  <= f1_up_r[DELTA_W-1] ? f1_down_r : NCO_W'(f1_up_r);
+    f3_lo_r     <= f2_delta_r[DELTA_HALF_W-1:0] * i_sym_smp;
+    f3_hi_r     <= f2_delta_r[NCO_W-1:DELTA_HALF_W] * i_sym_smp;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      f1_search_r       <= 1'b0;
+      f2_search_r       <= 1'b0;
+      f3_search_r       <= 1'b0;
+      restart_pending_r <= 1'b0;
+    end else begin
+      f1_search_r <= i_search;
+      f2_search_r <= f1_search_r;
+      f3_search_r <= f2_search_r;
+      if (f3_search_r && ((f3_hi_r + STEP_PROD_W'(f3_lo_r >> DELTA_HALF_W))
+                          >= STEP_PROD_W'(2 ** (STEP_TURN_SHIFT - DELTA_HALF_W)))) begin
+        restart_pending_r <= 1'b1;
+      end else if (i_sym.valid) begin
+        restart_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  assign restart = i_sym.valid && restart_pending_r;
+
+  // symbols of the current run, saturating
+  logic [FILL_W-1:0] fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      fill_r <= '0;
+    end else if (restart) begin
+      fill_r <= FILL_W'(1);
+    end else if (i_sym.valid && (fill_r != '1)) begin
+      fill_r <= fill_r + 1'b1;
+    end
+  end
+
   // preamble reference, fed with the symbol that leaves the window
   logic ref_enter;
   logic [SLOT_W-1:0] leave_slot;
   logic signed [SFD_REF_W-1:0] ref_re;
   logic signed [SFD_REF_W-1:0] ref_im;
   logic lost;
+  logic settled;
+  logic above_floor;
 
   assign leave_slot = SLOT_W'(i_sfd_len - 1'b1);
-  assign ref_enter  = i_sym.valid && (count_r >= COUNT_W'(i_sfd_len));
+  assign ref_enter  = i_sym.valid && !restart_pending_r && (fill_r >= i_sfd_len);
 
   cuwb_sfd_ref u_ref (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_enter     (ref_enter),
-      .i_value     (hist_r[leave_slot]),
-      .i_loss_frac (i_loss_frac),
-      .i_loss_count(i_loss_count),
-      .i_ref_shift (i_ref_shift),
-      .o_ref_re    (ref_re),
-      .o_ref_im    (ref_im),
-      .o_lost      (lost)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_restart    (restart),
+      .i_enter      (ref_enter),
+      .i_value      (hist_r[leave_slot]),
+      .i_loss_frac  (i_loss_frac),
+      .i_loss_count (i_loss_count),
+      .i_ref_shift  (i_ref_shift),
+      .o_ref_re     (ref_re),
+      .o_ref_im     (ref_im),
+      .o_lost       (lost),
+      .o_settled    (settled),
+      .o_above_floor(above_floor)
   );
 
   // window pass, two slots per cycle
@@ -154,7 +223,7 @@ module cuwb_sfd_match
       logic [SFD_LEN_W-1:0] depth;
       slot  = {1'b0, step_r, k[0]};
       depth = i_sfd_len - 1'b1 - slot;
-      p1_incl_r[k]   <= (slot < i_sfd_len) && (COUNT_W'(depth) < count_r);
+      p1_incl_r[k]   <= (slot < i_sfd_len) && (FILL_W'(depth) < fill_r);
       p1_in_len_r[k] <= (slot < i_sfd_len);
       p1_depth_r[k]  <= depth[SLOT_W-1:0];
       p1_slot_r[k]   <= slot[SLOT_W-1:0];
@@ -482,7 +551,7 @@ module cuwb_sfd_match
   logic d12_match_r;
 
   always_ff @(posedge i_clk) begin
-    d12_match_r <= (d1_cnt_r != '0) && above(d11_all_r) &&
+    d12_match_r <= (d1_cnt_r != '0) && settled && above_floor && above(d11_all_r) &&
         ((d1_plus_cnt_r == '0) || above(d11_plus_r)) &&
         ((d1_minus_cnt_r == '0) || above(d11_minus_r));
   end

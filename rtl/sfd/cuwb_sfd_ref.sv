@@ -4,6 +4,7 @@ module cuwb_sfd_ref
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_flush,
+    input  logic                          i_restart,
     input  logic                          i_enter,
     input  symv_cplx_t                    i_value,
     input  logic       [ LOSS_FRAC_W-1:0] i_loss_frac,
@@ -11,7 +12,9 @@ module cuwb_sfd_ref
     input  logic       [ REF_SHIFT_W-1:0] i_ref_shift,
     output logic       [   SFD_REF_W-1:0] o_ref_re,
     output logic       [   SFD_REF_W-1:0] o_ref_im,
-    output logic                          o_lost
+    output logic                          o_lost,
+    output logic                          o_settled,
+    output logic                          o_above_floor
 );
 
   localparam int NORM_W = 12;
@@ -29,6 +32,12 @@ module cuwb_sfd_ref
   localparam int REF_MAX = (2 ** (2 ** REF_SHIFT_W - 1)) * (SYM_ABS_MAX + 1);
   localparam logic signed [NORM_W-1:0] NORM_MAX = NORM_W'(2 ** (NORM_W - 1) - 1);
   localparam logic signed [NORM_W-1:0] NORM_MIN = NORM_W'(-(2 ** (NORM_W - 1)));
+  localparam int STEP_W = SYMV_W + 1;
+  localparam int STEP_MAG_W = STEP_W + 1;
+  localparam int FLOOR_W = 21;
+  localparam int REF_MAG_W = SFD_REF_W + 1;
+  localparam int KEPT_W = 5;
+  localparam int KEPT_MAX = 16;
 
   function automatic logic [SHIFT_W-1:0] norm_shift(input logic [SFD_REF_W-1:0] value);
     logic [SHIFT_W+1:0] length;
@@ -53,14 +62,20 @@ module cuwb_sfd_ref
 
   logic signed [SFD_REF_W-1:0] ref_re_r;
   logic signed [SFD_REF_W-1:0] ref_im_r;
+  logic [FLOOR_W-1:0] floor_r;
   logic [LOSS_COUNT_W-1:0] count_r;
+  logic [KEPT_W-1:0] kept_r;
+  symv_cplx_t prev_r;
+  logic entered_r;
   logic [STAGES-1:0] v_r;
   logic [1:0] shift;
+  logic settled;
 
-  assign shift = (i_ref_shift == '0) ? 2'd1 : i_ref_shift;
+  assign shift   = (i_ref_shift == '0) ? 2'd1 : i_ref_shift;
+  assign settled = kept_r >= (KEPT_W'(1) << (3'(shift) + 3'd1));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n || i_flush || i_restart) begin
       v_r <= '0;
     end else begin
       v_r <= {v_r[STAGES-2:0], i_enter};
@@ -86,6 +101,51 @@ module cuwb_sfd_ref
   logic signed [NORM_W-1:0] s2_ref_im_r;
   logic signed [NORM_W-1:0] s2_val_re_r;
   logic signed [NORM_W-1:0] s2_val_im_r;
+
+  // step from the symbol that entered before
+  logic signed [STEP_W-1:0] s2_step_re_r;
+  logic signed [STEP_W-1:0] s2_step_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (entered_r) begin
+      s2_step_re_r <= STEP_W'(s1_value_r.re) - STEP_W'(prev_r.re);
+      s2_step_im_r <= STEP_W'(s1_value_r.im) - STEP_W'(prev_r.im);
+    end else begin
+      s2_step_re_r <= '0;
+      s2_step_im_r <= '0;
+    end
+  end
+
+  logic [STEP_MAG_W-1:0] s3_step_abs_re_r;
+  logic [STEP_MAG_W-1:0] s3_step_abs_im_r;
+  logic [STEP_MAG_W-1:0] s4_step_large_r;
+  logic [STEP_MAG_W-1:0] s4_step_small_r;
+  logic [STEP_MAG_W-1:0] s5_step_scaled_r;
+  logic [STEP_MAG_W-1:0] s5_step_half_r;
+  logic [STEP_MAG_W-1:0] s5_step_large_r;
+  logic [STEP_MAG_W-1:0] s6_step_mixed_r;
+  logic [STEP_MAG_W-1:0] s6_step_large_r;
+  logic [STEP_MAG_W-1:0] s7_step_mag_r;
+
+  always_ff @(posedge i_clk) begin
+    s3_step_abs_re_r <= s2_step_re_r[STEP_W-1] ? STEP_MAG_W'(-s2_step_re_r) : STEP_MAG_W'(s2_step_re_r);
+    s3_step_abs_im_r <= s2_step_im_r[STEP_W-1] ? STEP_MAG_W'(-s2_step_im_r) : STEP_MAG_W'(s2_step_im_r);
+    if (s3_step_abs_re_r >= s3_step_abs_im_r) begin
+      s4_step_large_r <= s3_step_abs_re_r;
+      s4_step_small_r <= s3_step_abs_im_r;
+    end else begin
+      s4_step_large_r <= s3_step_abs_im_r;
+      s4_step_small_r <= s3_step_abs_re_r;
+    end
+
+    // magnitude max(x, x - x/8 + y/2), with x and y the larger and smaller part
+    s5_step_scaled_r <= s4_step_large_r - (s4_step_large_r >> 3);
+    s5_step_half_r   <= s4_step_small_r >> 1;
+    s5_step_large_r  <= s4_step_large_r;
+    s6_step_mixed_r  <= s5_step_scaled_r + s5_step_half_r;
+    s6_step_large_r  <= s5_step_large_r;
+    s7_step_mag_r    <= (s6_step_mixed_r > s6_step_large_r) ? s6_step_mixed_r : s6_step_large_r;
+  end
 
   always_ff @(posedge i_clk) begin
     s2_ref_re_r <= NORM_W'(ref_re_r >>> s1_shift_r);
@@ -154,25 +214,35 @@ module cuwb_sfd_ref
   end
 
   // the lost symbol and the leaked reference
+  // a symbol is never lost before the reference has settled
   logic s8_lost_r;
   symv_cplx_t s8_value_r;
   logic signed [SFD_REF_W-1:0] s8_keep_re_r;
   logic signed [SFD_REF_W-1:0] s8_keep_im_r;
+  logic [FLOOR_W-1:0] s8_floor_keep_r;
+  logic [STEP_MAG_W-1:0] s8_step_mag_r;
 
   always_ff @(posedge i_clk) begin
-    s8_lost_r    <= s7_neg_r || (!s7_over_r && (s7_hi_lt_r || (s7_hi_eq_r && s7_lo_lt_r)));
-    s8_value_r   <= s1_value_r;
+    s8_lost_r       <= settled && (s7_neg_r || (!s7_over_r && (s7_hi_lt_r || (s7_hi_eq_r && s7_lo_lt_r))));
+    s8_value_r <= s1_value_r;
     s8_keep_re_r <= ref_re_r - (ref_re_r >>> shift);
     s8_keep_im_r <= ref_im_r - (ref_im_r >>> shift);
+    s8_floor_keep_r <= floor_r - (floor_r >> shift);
+    s8_step_mag_r <= s7_step_mag_r;
   end
 
-  // reference and loss count
+  // reference, step floor, loss count and kept count
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      ref_re_r <= '0;
-      ref_im_r <= '0;
-      count_r  <= '0;
+    if (!i_rst_n || i_flush || i_restart) begin
+      ref_re_r  <= '0;
+      ref_im_r  <= '0;
+      floor_r   <= '0;
+      count_r   <= '0;
+      kept_r    <= '0;
+      entered_r <= 1'b0;
     end else if (v_r[STAGES-1]) begin
+      floor_r   <= s8_floor_keep_r + FLOOR_W'(s8_step_mag_r);
+      entered_r <= 1'b1;
       if (s8_lost_r) begin
         if (count_r != '1) begin
           count_r <= count_r + 1'b1;
@@ -183,13 +253,56 @@ module cuwb_sfd_ref
         if (count_r != '0) begin
           count_r <= count_r - 1'b1;
         end
+        if (kept_r != KEPT_W'(KEPT_MAX)) begin
+          kept_r <= kept_r + 1'b1;
+        end
       end
     end
   end
 
-  assign o_ref_re = ref_re_r;
-  assign o_ref_im = ref_im_r;
-  assign o_lost   = (i_loss_count != '0) && (count_r >= i_loss_count);
+  always_ff @(posedge i_clk) begin
+    if (v_r[STAGES-1]) begin
+      prev_r <= s8_value_r;
+    end
+  end
+
+  // reference magnitude against the step floor
+  logic [REF_MAG_W-1:0] m1_abs_re_r;
+  logic [REF_MAG_W-1:0] m1_abs_im_r;
+  logic [REF_MAG_W-1:0] m2_large_r;
+  logic [REF_MAG_W-1:0] m2_small_r;
+  logic [REF_MAG_W-1:0] m3_scaled_r;
+  logic [REF_MAG_W-1:0] m3_half_r;
+  logic [REF_MAG_W-1:0] m3_large_r;
+  logic [REF_MAG_W-1:0] m4_mixed_r;
+  logic [REF_MAG_W-1:0] m4_large_r;
+  logic [REF_MAG_W-1:0] m5_mag_r;
+  logic above_floor_r;
+
+  always_ff @(posedge i_clk) begin
+    m1_abs_re_r <= ref_re_r[SFD_REF_W-1] ? REF_MAG_W'(-ref_re_r) : REF_MAG_W'(ref_re_r);
+    m1_abs_im_r <= ref_im_r[SFD_REF_W-1] ? REF_MAG_W'(-ref_im_r) : REF_MAG_W'(ref_im_r);
+    if (m1_abs_re_r >= m1_abs_im_r) begin
+      m2_large_r <= m1_abs_re_r;
+      m2_small_r <= m1_abs_im_r;
+    end else begin
+      m2_large_r <= m1_abs_im_r;
+      m2_small_r <= m1_abs_re_r;
+    end
+    m3_scaled_r   <= m2_large_r - (m2_large_r >> 3);
+    m3_half_r     <= m2_small_r >> 1;
+    m3_large_r    <= m2_large_r;
+    m4_mixed_r    <= m3_scaled_r + m3_half_r;
+    m4_large_r    <= m3_large_r;
+    m5_mag_r      <= (m4_mixed_r > m4_large_r) ? m4_mixed_r : m4_large_r;
+    above_floor_r <= m5_mag_r >= REF_MAG_W'(floor_r);
+  end
+
+  assign o_ref_re      = ref_re_r;
+  assign o_ref_im      = ref_im_r;
+  assign o_lost        = (i_loss_count != '0) && (count_r >= i_loss_count);
+  assign o_settled     = settled;
+  assign o_above_floor = above_floor_r;
 
 `ifndef SYNTHESIS
   property p_enter_spacing;
