@@ -255,7 +255,8 @@ at the lowest SNR of the requirements. A window of preamble alone scores
 above 0.67.
 
 On a match ``o_evt.match`` is high for one cycle and ``o_evt.rmarker`` is
-``g_j + N``, with ``j`` the symbol count of the matching symbol, the start of the grid symbol after the last SFD symbol.
+``g_j + N``, with ``j`` the symbol count of the matching symbol, the start of
+the grid symbol after the last SFD symbol.
 ``rmarker`` holds its value until the next match. The match is asserted
 exactly 58 cycles after the cycle in which ``i_smp`` delivered the last
 element sample of symbol ``j`` (54 cycles after its ``o_sym``), with the same
@@ -350,51 +351,50 @@ comparison (``--rule old``).
      - 10 dB
      - 20 dB
    * - false match per window of noise after the preamble
-     - 7.1e-3 (old 1.4e-2)
-     - 1.8e-4 (old 1.4e-2)
+     - 3.0e-3 (old 1.4e-2)
+     - 1.3e-4 (old 1.4e-2)
      - none in 36,000 (old 1.4e-2)
    * - decoys matched before the search ends
-     - 7.6% (old 95%)
-     - 0.18% (old 95%)
+     - 3.8% (old 95%)
+     - 0.13% (old 95%)
      - none (old 94%)
    * - preamble loss after the last preamble symbol, median and 99th percentile
-     - 18 and 35 symbols
+     - 18 and 44 symbols
      - 16 and 24
      - 16 and 16
    * - aligned window found, no offset
-     - 99.2% (old 100%)
+     - 98.4% (old 100%)
      - 100% (old 100%)
      - 100% (old 100%)
    * - aligned window found, 5.6 degrees per symbol
-     - 80.4% (old 0%)
+     - 79.1% (old 0%)
      - 98.5% (old 0%)
      - 100% (old 0%)
    * - aligned window found, 3 to 1 slip fade every 25 symbols
-     - 74.9% (old 89.1%)
-     - 94.1% (old 99.5%)
+     - 66.9% (old 89.1%)
+     - 93.9% (old 99.5%)
      - 98.8% (old 100%)
 
 At the lowest SNR an 8-symbol pattern separates the aligned window from noise
 by only about three standard deviations, so noise still passes in about one
-window in 140 there. What bounds the damage is the loss exit, which ends the
+window in 330 there. What bounds the damage is the loss exit, which ends the
 search about 18 symbols after the preamble. Longer patterns do better (16
-symbols 1.7e-3, 64 symbols 1.9e-5 at 5.9 dB), a 4-symbol pattern worse
-(3.6e-2). The slip fade costs more than with the old rule, because ``R``
-trails the window and stands above a fading window. In the tuning run a
-``LOSS_FRAC`` of 0x40 kept more faded packets and a ``REF_SHIFT`` of 1 more
-rotated ones, both at the cost of more false matches on noise. Holding ``R``
-while the loss count is non-zero lowered the false matches and lost more
-faded and rotated packets.
+symbols 3.5e-4, 64 symbols none in 51,817 windows at 5.9 dB), a 4-symbol
+pattern worse (2.1e-2). The slip fade costs more than with the old rule,
+because ``R`` trails the window and stands above a fading window, and the
+floor ``mag(R) >= T`` then holds back some faded windows at the lowest SNR.
+In the tuning run a ``LOSS_FRAC`` of 0x80 kept slightly more faded packets
+and lost rotated ones, and a ``REF_SHIFT`` of 1 kept more rotated packets at
+the cost of more false matches on noise. Holding ``R`` while the loss count
+is non-zero lowered the false matches and lost more faded and rotated
+packets.
 
 A search that starts after the preamble has ended has only noise to build
-``R`` from, so its windows are judged against noise as with the rule that
-this one replaces. This happens after a confirmation on noise or on the last
-block of a short preamble. With no preamble symbol in the search, 91% of such
-searches matched on noise before the loss ended them, and with a single
-preamble symbol at 20 dB 2.1% (``--study start --seed 1001``). Gating the
-match on the coherence of ``R`` against a leaky sum of symbol magnitudes
-lowered the first figure only to 84%, because a reference of a few noise
-symbols is nearly coherent, so it was left out.
+``R`` from. This happens after a confirmation on noise or on the last block
+of a short preamble. Without the floor 88% of such searches matched on noise
+before the loss ended them. With it 2.0% did, and the loss ended the others
+after a median of 38 symbols (``--study start --seed 1001``, 8-symbol
+pattern, 4,000 searches).
 
 Frequency step
 --------------
@@ -404,7 +404,11 @@ Symbols despread between the confirmation and the estimate command of
 half a turn per block (22.5 degrees per symbol) with bins of one turn. A
 reference built from them would point away from the corrected symbols that
 follow. The unit therefore starts a new run when the acquisition steps the
-carrier frequency by a large amount.
+carrier frequency by a large amount. With 12 symbols that turn by 22.5
+degrees before the command, the example pattern ``0 +1 0 -1 +1 0 0 -1``
+found its aligned window in 19.7% of packets at 5.9 dB and 24.3% at 10 dB
+without the new run, and in 95.1% and 99.9% with it
+(``--study rotate --seed 1001``).
 
 Let ``F(t)`` be ``i_acq_evt.freq`` in cycle ``t``. In every cycle ``t`` in
 the search state, a step with ``|F(t) - F(t-1)| * N >= 2^18``, at least
@@ -426,7 +430,7 @@ rotation per symbol times the distance between their centres, about
 and it pulls in a residual of up to 1/8 turn per block, 5.6 degrees per
 symbol, left by the frequency estimate. The design figure is therefore 5.6
 degrees per symbol, at which an 8-symbol pattern at the reset values finds the
-aligned window in 80.4% of packets at 5.9 dB and 98.5% at 10 dB (table
+aligned window in 79.1% of packets at 5.9 dB and 98.5% at 10 dB (table
 above). The tolerance falls with the length of the pattern, to about 45
 degrees between the centres, so a 64-symbol pattern tolerates about 1.3
 degrees per symbol with ``REF_SHIFT`` 2 and needs a settled loop. A larger

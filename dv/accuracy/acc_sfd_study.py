@@ -11,8 +11,9 @@ import cuwb_chan as chan  # noqa: E402
 # reference leak 2^-REF_SHIFT, so the reference settles at 2^REF_SHIFT symbol amplitudes
 REF_SHIFT = 2
 
-# 64-symbol example pattern of the SFD chapter
-EXAMPLE64 = np.repeat([0, 1, 0, -1, 1, 0, 0, -1], 8)
+# example patterns of the SFD chapter
+EXAMPLE8 = np.array([0, 1, 0, -1, 1, 0, 0, -1])
+EXAMPLE64 = np.repeat(EXAMPLE8, 8)
 
 # lowest despread SNR per symbol of use case 1 (study snr)
 LOWEST_SNR_DB = 5.9
@@ -41,7 +42,7 @@ def make_pattern(length, seed):
     return chan.make_sfd(length, np.random.default_rng(seed))[0]
 
 
-def stream(rng, count, pre, pattern, snr_db, rot_deg, fade, sts):
+def stream(rng, count, pre, pattern, snr_db, rot_deg, fade, sts, turn=None):
     # complex symbol values with unit noise power; preamble symbols 1..pre,
     # then the pattern (if any), then STS or noise
     length = pre + 200
@@ -55,7 +56,11 @@ def stream(rng, count, pre, pattern, snr_db, rot_deg, fade, sts):
         start = rng.integers(0, FADE_PERIOD, size=(count, 1))
         position = (np.arange(length)[None, :] + start) % FADE_PERIOD
         level = 1.0 - (1.0 - 1.0 / FADE_DEPTH) * position / (FADE_PERIOD - 1)
-    phase = rng.uniform(0, 2 * np.pi, size=(count, 1)) + np.deg2rad(rot_deg) * np.arange(length)[None, :]
+    steps = np.full(length, np.deg2rad(rot_deg))
+    if turn is not None:
+        # the first symbols turn faster, as before the estimate command
+        steps[:turn[1]] += np.deg2rad(turn[0])
+    phase = rng.uniform(0, 2 * np.pi, size=(count, 1)) + np.concatenate([[0.0], np.cumsum(steps[:-1])])[None, :]
     value = amp * level * sign[None, :] * np.exp(1j * phase)
     noise = (rng.standard_normal((count, length)) + 1j * rng.standard_normal((count, length))) / np.sqrt(2)
     if sts and pattern is not None:
@@ -64,13 +69,15 @@ def stream(rng, count, pre, pattern, snr_db, rot_deg, fade, sts):
     return value + noise
 
 
-def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, shift=None, old=False, hold=False, coherence=None):
+def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, shift=None, old=False, hold=False,
+           settle=None, floor=1.0):
     # floating-point form of the decision: returns, per packet, the symbol of
     # the first match (0 for none), the loss symbol and the per-window pass
     # flags when stop is False
     count, length = v.shape
     shift = REF_SHIFT if shift is None else shift
     gain = 2.0 ** shift
+    settle = 2 ** (shift + 1) if settle is None else settle
     k = len(pattern)
     plus = pattern == 1
     minus = pattern == -1
@@ -79,7 +86,9 @@ def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, 
     n = n_p + n_n
     weight = np.where(plus, 1.0, np.where(minus, -1.0, -1.0))
     ref = np.zeros(count, dtype=complex)
-    level = np.zeros(count)
+    spread = np.zeros(count)
+    previous = np.zeros(count, dtype=complex)
+    kept = np.zeros(count, dtype=int)
     lost_count = np.zeros(count, dtype=int)
     match_at = np.zeros(count, dtype=int)
     loss_at = np.zeros(count, dtype=int)
@@ -93,14 +102,18 @@ def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, 
                 ref = ref + u
             else:
                 proj = gain * np.real(u * np.conj(ref))
-                if coherence is None:
-                    lost = proj < loss_frac * np.abs(ref) ** 2
-                else:
-                    lost = proj < loss_frac * np.abs(ref) * level
+                lost = proj < loss_frac * np.abs(ref) ** 2
+                if floor:
+                    # the reference must stand above the mean step between entering symbols
+                    step = np.where(enter > first, np.abs(u - previous), 0.0)
+                    spread = spread - spread / gain + step
+                    previous = u
+                settled = kept >= settle
+                lost &= settled
                 lost_count = np.where(lost, lost_count + 1, np.maximum(lost_count - 1, 0))
                 keep = ~lost & ((lost_count == 0) | (not hold))
+                kept = np.where(keep, kept + 1, kept)
                 ref = np.where(keep, ref - ref / gain + u, ref)
-                level = np.where(keep, level - level / gain + np.abs(u), level)
         lo = j - k + 1
         window = np.zeros((count, k), dtype=complex)
         take = max(lo, first)
@@ -113,16 +126,14 @@ def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, 
             energy = np.abs(window).sum(axis=1) * np.abs(ref)
             scale = n
             total = a + b
-        elif coherence is None:
+        else:
             energy = np.abs(ref) ** 2 / gain
             scale = n
-        else:
-            # amplitude from the leaky magnitude sum, and no match on an incoherent reference
-            energy = np.abs(ref) * level / gain
-            scale = n
         ok = np.real(total * np.conj(ref)) > thr * energy * (scale if not old else 1)
-        if coherence is not None and not old:
-            ok &= np.abs(ref) >= coherence * level
+        if not old:
+            ok &= kept >= settle
+            if floor:
+                ok &= np.abs(ref) >= floor * spread
         for size, cls in ((n_p, a), (n_n, b)):
             proj = np.real(cls * np.conj(ref))
             if size == 0:
@@ -258,16 +269,32 @@ def main():
 
     if args.study == "start":
         # a search that starts on noise, as after a false confirmation or a
-        # confirmation at the very end of a preamble, with and without a
-        # coherence gate on the reference
-        for coherence in (None, 0.75):
+        # confirmation at the very end of a preamble, with and without the
+        # step floor of the reference
+        for floor in (0.0, 1.0):
             for lead in (0, 1, 2, 4):
                 rng_lead = np.random.default_rng(args.seed + lead)
                 v = stream(rng_lead, args.count, lead, None, 20.0, 0.0, False, False)
                 match_at, loss_at, _ = search(v, patterns["k8"], args.thr, args.loss_frac, args.loss_count, 400,
-                                              shift=args.ref_shift, coherence=coherence)
-                print(f"gate {coherence} preamble symbols {lead}: match {np.mean(match_at > 0):.3f} "
-                      f"loss {np.mean(loss_at > 0):.3f}")
+                                              shift=args.ref_shift, floor=floor)
+                print(f"floor {floor} preamble symbols {lead}: match {np.mean(match_at > 0):.3f} "
+                      f"loss {np.mean(loss_at > 0):.3f} loss median {np.median(loss_at[loss_at > 0]):.0f}")
+        return
+
+    if args.study == "rotate":
+        # symbols that turn before the estimate command, a new run at the
+        # command or none
+        for snr_db in (LOWEST_SNR_DB, 10.0, 40.0):
+            for rot in (11.25, 22.5):
+                for restart in (False, True):
+                    v = stream(rng, args.count, 120, EXAMPLE8, snr_db, 0.0, False, True, turn=(rot, 12))
+                    first = 13 if restart else 1
+                    match_at, loss_at, _ = search(v[:, first - 1:], EXAMPLE8, args.thr, args.loss_frac,
+                                                  args.loss_count, 400, shift=args.ref_shift)
+                    aligned = 120 - first + 1 + len(EXAMPLE8)
+                    print(f"{snr_db:4.1f} dB {rot:5.2f} degrees new run {int(restart)}: "
+                          f"early {np.mean((match_at > 0) & (match_at < aligned)):.3f} "
+                          f"aligned {np.mean(match_at == aligned):.3f} loss {np.mean((match_at == 0) & (loss_at > 0)):.3f}")
         return
 
     if args.study == "long":
