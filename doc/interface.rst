@@ -346,6 +346,8 @@ Requests that meet
      - FLUSH is applied first, so the START is then judged with ``FLUSH_REQ`` and the drain clear
    * - EVENTS write and a new event of the same bit in one cycle
      - the bit stays set
+   * - counter write and an increment of the same counter in one cycle
+     - the counter reads 1 afterwards (``CNT_FALSE_DET``, ``CNT_SFD_TO``, ``CNT_PRE_LOSS``)
 
 Register map
 ------------
@@ -402,7 +404,7 @@ two wait states.
    * - 0x024
      - CNT_SFD_TO
      - RW
-     - 15:0 SFD timeouts, saturating; any write clears
+     - 15:0 SFD timeouts, not counting preamble losses, saturating; any write clears
    * - 0x028
      - CNT_PRE_LOSS
      - RW

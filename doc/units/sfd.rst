@@ -171,8 +171,21 @@ the confirmation and is not affected by a new run. Every symbol ``i`` is
 followed by one decision over the window of the last ``K`` symbols of the
 run, ``v_{i-K+1}`` to ``v_i``. Pattern element ``s[k]`` is paired with
 ``v_{i-K+1+k}``. Window positions before symbol 1 of the run hold nothing
-and contribute zero to every sum. The window is judged against the preamble
-reference ``R`` of the next section, which holds only symbols before the
+and contribute zero to every sum. Below, ``sr = max(1, REF_SHIFT)``.
+
+Each symbol value is clipped as it arrives, so that one strong symbol, such
+as an impulsive interferer below the saturation level, cannot carry a window
+or turn the reference. While ``kept >= 2^(sr+1)`` (see below) and the symbol
+does not start a new run, each part is clamped to ``[-2^b, 2^b]`` with
+``b = max(0, nR - sr + 1)``, where ``nR`` is the bit length of
+``ones(R.re) | ones(R.im)`` for ``R`` as it stands when the symbol arrives,
+before the update by that symbol. That bound lies between two and four times
+the preamble amplitude. ``v_i`` below is the clipped value, and the
+reference takes clipped values too. ``o_sym`` carries the value before the
+clip.
+
+The window is judged against the preamble reference ``R`` of the next
+section, which holds only symbols before the
 window and carries both the phase and the amplitude of the preamble. The
 score of a window is its correlation with the pattern projected onto ``R``,
 in units of the preamble amplitude, so noise after the end of a preamble
@@ -180,8 +193,7 @@ scores near zero however weak it is.
 
 The positive, negative and zero elements of the pattern form three classes,
 with ``n_p``, ``n_n`` and ``n_z`` the number of +1, -1 and 0 elements among
-``s[0]`` to ``s[K-1]`` and ``n = n_p + n_n``. Let ``sr = max(1, REF_SHIFT)``.
-The decision for symbol ``i`` uses ``R``, ``T`` and ``kept`` after the update
+``s[0]`` to ``s[K-1]`` and ``n = n_p + n_n``. The decision for symbol ``i`` uses ``R``, ``T`` and ``kept`` after the update
 by symbol ``i`` (see below) and is computed as follows.
 
 #. Exact window sums, complex and 23 bits per part, are ``A``, the sum of
@@ -231,8 +243,13 @@ in its +1 positions can pass the correlation test while ``R`` still holds
 faded ones. Its -1 positions hold preamble symbols in phase with ``R``, so
 ``lhs_n`` is negative and the negative class fails. A class of one or two
 elements only has to project onto ``R`` with the right sign, because the sum
-of so few symbols is too noisy for a share at low SNR. A pattern without -1
-elements is protected only by its zero elements.
+of so few symbols is too noisy for a share at low SNR. The guard therefore
+rests on the -1 class, and patterns should hold at least three -1 elements.
+With one, the single -1 symbol decides the negative class by its sign alone,
+and ``+1 +1 -1 +1`` at ``SFD_THR`` 0xC0 under the slip fade matched inside the
+preamble in 61% to 95% of packets at 5.9 to 20 dB in the review of this rule,
+while ``-1 -1 +1 -1`` was found in 70.5% at 5.9 dB with 10% early. A pattern
+without -1 elements is protected only by its zero elements.
 
 The first window over the threshold matches. A window ``k`` symbols early
 holds ``k`` preamble symbols in its first positions, and without noise it
@@ -253,6 +270,12 @@ for ``SFD_THR`` 240 with the rule that this one replaces
 at the lowest SNR of the requirements. A window of preamble alone scores
 ``S_K``, which is 0.67 for ``+1 +1 0 +1``, so that pattern needs a threshold
 above 0.67.
+
+No window can match before ``kept`` reaches ``2^(sr+1)``, that is before
+symbol ``K + 2^(sr+1)`` of a run, so ``SFD_TIMEOUT`` must exceed the
+preamble symbols that the search can see before the SFD plus ``K +
+2^(sr+1)``, and a pattern without nonzero elements never matches. START
+does not check either, so firmware must.
 
 On a match ``o_evt.match`` is high for one cycle and ``o_evt.rmarker`` is
 ``g_j + N``, with ``j`` the symbol count of the matching symbol, the start of
@@ -432,8 +455,12 @@ symbol, left by the frequency estimate. The design figure is therefore 5.6
 degrees per symbol, at which an 8-symbol pattern at the reset values finds the
 aligned window in 79.1% of packets at 5.9 dB and 98.5% at 10 dB (table
 above). The tolerance falls with the length of the pattern, to about 45
-degrees between the centres, so a 64-symbol pattern tolerates about 1.3
-degrees per symbol with ``REF_SHIFT`` 2 and needs a settled loop. A larger
+degrees between the centres at ``SFD_THR`` 0x80, and to the arc cosine of
+the threshold in general. The 64-symbol example at ``SFD_THR`` 224 and
+``REF_SHIFT`` 3 has 29 degrees over about 39.5 symbols, so it tolerates about
+0.5 degree per symbol (found in 85% of packets at 15 dB and 0.5 degree, 36%
+at 0.7, in the review of this rule). It needs a settled loop, which the
+acquisition reaches after sixteen updates, ahead of its first symbol. A larger
 ``REF_SHIFT`` averages more symbols into ``R``, which lowers the false matches
 on noise at the cost of rotation.
 
