@@ -74,14 +74,19 @@ module cuwb_sfd_match
     ones = value ^ {SUM_W{value[SUM_W-1]}};
   endfunction
 
-  // symbol history, newest first
+  logic [1:0] shift;
+
+  assign shift = (i_ref_shift == '0) ? 2'd1 : i_ref_shift;
+
+  // symbol history, newest first, of clipped values
   symv_cplx_t hist_r[SFD_MAX];
+  symv_cplx_t sym_clipped;
   logic [COUNT_W-1:0] count_r;
   logic [SIDX_W-1:0] last_start_r;
 
   always_ff @(posedge i_clk) begin
     if (i_sym.valid) begin
-      hist_r[0] <= i_sym.val;
+      hist_r[0] <= sym_clipped;
       for (int m = 1; m < SFD_MAX; m++) begin
         hist_r[m] <= hist_r[m-1];
       end
@@ -181,6 +186,52 @@ module cuwb_sfd_match
       .o_settled    (settled),
       .o_above_floor(above_floor)
   );
+
+  // clip bound from the settled reference, two to four times the preamble amplitude
+  localparam int CLIP_EXP_W = 5;
+  localparam int CLIP_W = SFD_REF_W + 2;
+
+  logic clip_on_r;
+  logic [CLIP_EXP_W-1:0] clip_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [ SFD_REF_W-1:0] ones_re;
+    logic [ SFD_REF_W-1:0] ones_im;
+    logic [CLIP_EXP_W-1:0] length;
+    logic [CLIP_EXP_W-1:0] shift_down;
+    ones_re = ref_re ^ {SFD_REF_W{ref_re[SFD_REF_W-1]}};
+    ones_im = ref_im ^ {SFD_REF_W{ref_im[SFD_REF_W-1]}};
+    length  = '0;
+    for (int b = 0; b < SFD_REF_W; b++) begin
+      if (ones_re[b] || ones_im[b]) begin
+        length = CLIP_EXP_W'(b + 1);
+      end
+    end
+    shift_down = CLIP_EXP_W'(shift) - CLIP_EXP_W'(1);
+    clip_on_r  <= settled;
+    clip_exp_r <= (length > shift_down) ? length - shift_down : '0;
+  end
+
+  function automatic logic signed [SYMV_W-1:0] clip(input logic signed [SYMV_W-1:0] value,
+                                                    input logic [CLIP_EXP_W-1:0] exponent);
+    logic signed [CLIP_W-1:0] bound;
+    bound = CLIP_W'(1) <<< exponent;
+    if (CLIP_W'(value) > bound) begin
+      clip = SYMV_W'(bound);
+    end else if (CLIP_W'(value) < -bound) begin
+      clip = SYMV_W'(-bound);
+    end else begin
+      clip = value;
+    end
+  endfunction
+
+  always_comb begin
+    sym_clipped = i_sym.val;
+    if (clip_on_r && !restart_pending_r) begin
+      sym_clipped.re = clip(i_sym.val.re, clip_exp_r);
+      sym_clipped.im = clip(i_sym.val.im, clip_exp_r);
+    end
+  end
 
   // window pass, two slots per cycle
   // a pass and its decision take 54 cycles, so they end before the next symbol, which is at least
@@ -337,9 +388,6 @@ module cuwb_sfd_match
   localparam int DEC_STAGES = 17;
 
   logic [DEC_STAGES-1:0] dec_v_r;
-  logic [1:0] shift;
-
-  assign shift = (i_ref_shift == '0) ? 2'd1 : i_ref_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
