@@ -171,7 +171,17 @@ void Sfd::despread(int64_t t, uint32_t chip) {
       start_run();
       run_pending_ = false;
     }
-    values_.push_back(value);
+
+    // clip to two to four times the settled preamble amplitude, so that one
+    // strong symbol cannot carry a window or turn the reference
+    Cplx clipped = value;
+    if (settled()) {
+      int s = std::max(1, cfg_.ref_shift);
+      int bound_bits = std::max(0, bit_length(uint64_t(ones(ref_.re) | ones(ref_.im))) - s + 1);
+      int64_t bound = int64_t(1) << bound_bits;
+      clipped = Cplx{clamp(value.re, -bound, bound), clamp(value.im, -bound, bound)};
+    }
+    values_.push_back(clipped);
     ++sym_index_;
     int run_index = int(values_.size());
 
