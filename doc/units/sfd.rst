@@ -352,14 +352,18 @@ while the window is aligned with it, whatever runs of zero elements its
 pattern holds.
 
 The reset values were chosen with the floating-point Monte Carlo
-``dv/accuracy/acc_sfd_study.py --study tune --seed 1`` (tuning seeds) and
-checked with ``--study false`` and ``--study detect`` with ``--seed 1001``
-(check seeds), on symbol streams with unit noise and a pattern drawn as the
-channel model draws it. The lowest despread SNR per symbol of use case 1 is
-5.9 dB, at the strongest sample of a packet whose first path is also its
-strongest path (``--study snr``). The figures below are from the check seeds
-with the reset values (``LOSS_FRAC`` 0x60, ``LOSS_COUNT`` 8, ``REF_SHIFT`` 2)
-and ``SFD_THR`` 0x80, for an 8-symbol pattern with two zero elements, 2,000
+``dv/accuracy/acc_sfd_study.py --study tune --seed 1`` (tuning seeds, at
+5.9 dB and 10 dB per symbol, before the clip was added) and checked with
+``--study false`` and ``--study detect`` with ``--seed 1001`` (check seeds),
+on symbol streams with unit noise. The lowest SNR per symbol of the
+requirements is 3.0 dB. A ternary code of length 127 has 64 non-zero
+elements, so against the 1,024 STS pulses of one segment at 15 dB a preamble
+symbol has 15 + 10 log10(64/1,024) dB. The m-sequences of 127 elements that
+the ranging runs use give 5.9 dB at the strongest sample of a packet whose
+first path is also its strongest path (``--study snr``). The figures below
+are from the check seeds with the reset values (``LOSS_FRAC`` 0x60,
+``LOSS_COUNT`` 8, ``REF_SHIFT`` 2) and ``SFD_THR`` 0x80, for an 8-symbol
+pattern with two zero elements drawn as the channel model draws it, 2,000
 packets or 4,000 decoys of 64 preamble symbols per entry. The rule that this
 one replaces, which normalized every window by its own magnitude and took
 every symbol since the confirmation as its reference, is given for
@@ -367,50 +371,87 @@ comparison (``--rule old``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 36 16 16 16 16
 
    * - Figure
+     - 3.0 dB
      - 5.9 dB
      - 10 dB
      - 20 dB
    * - false match per window of noise after the preamble
+     - 5.6e-3 (old 1.4e-2)
      - 3.0e-3 (old 1.4e-2)
      - 1.3e-4 (old 1.4e-2)
      - none in 36,000 (old 1.4e-2)
    * - decoys matched before the search ends
+     - 8.4% (old 95%)
      - 3.8% (old 95%)
      - 0.13% (old 95%)
      - none (old 94%)
    * - preamble loss after the last preamble symbol, median and 99th percentile
-     - 18 and 44 symbols
+     - 19 and 49 symbols
+     - 18 and 44
      - 16 and 24
      - 16 and 16
    * - aligned window found, no offset
+     - 82.3% (old 97.5%)
      - 98.4% (old 100%)
      - 100% (old 100%)
      - 100% (old 100%)
    * - aligned window found, 5.6 degrees per symbol
+     - 37.5% (old 21.2%)
      - 79.1% (old 0%)
      - 98.5% (old 0%)
      - 100% (old 0%)
    * - aligned window found, 3 to 1 slip fade every 25 symbols
-     - 66.9% (old 89.1%)
+     - 38.0% (old 67.4%)
+     - 67.1% (old 89.1%)
      - 93.9% (old 99.5%)
      - 98.8% (old 100%)
 
-At the lowest SNR an 8-symbol pattern separates the aligned window from noise
-by only about three standard deviations, so noise still passes in about one
-window in 330 there. What bounds the damage is the loss exit, which ends the
-search about 18 symbols after the preamble. Longer patterns do better (16
-symbols 3.5e-4, 64 symbols none in 51,817 windows at 5.9 dB), a 4-symbol
-pattern worse (2.1e-2). The slip fade costs more than with the old rule,
-because ``R`` trails the window and stands above a fading window, and the
-floor ``mag(R) >= T`` then holds back some faded windows at the lowest SNR.
-In the tuning run a ``LOSS_FRAC`` of 0x80 kept slightly more faded packets
-and lost rotated ones, and a ``REF_SHIFT`` of 1 kept more rotated packets at
-the cost of more false matches on noise. Holding ``R`` while the loss count
-is non-zero lowered the false matches and lost more faded and rotated
-packets.
+The noise spread of a window is ``sqrt((n + n_z) / 2) / (n * a)``, so the
+false-match rate at a fixed ``SFD_THR`` depends on the pattern. At the
+lowest SNR no pattern of 8 symbols or fewer keeps noise windows below one in
+a hundred by a wide margin. What bounds the damage is the loss exit, which
+ends the search 16 to 19 symbols after an 8-symbol preamble at the median.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Pattern
+     - false match per window, decoys matched, 3.0 dB
+     - the same at 10 dB
+   * - 4 symbols, one zero element (drawn)
+     - 2.8e-2, 36%
+     - 2.1e-3, 1.9%
+   * - ``-1 -1 +1 -1``
+     - 1.1e-2, 16%
+     - 4.7e-4, 0.45%
+   * - 8 symbols, two zero elements (drawn)
+     - 5.6e-3, 8.4%
+     - 1.3e-4, 0.13%
+   * - ``0 +1 0 -1 +1 0 0 -1``
+     - 2.8e-2, 40%
+     - 2.8e-3, 2.6%
+   * - 16 symbols, four zero elements (drawn)
+     - 8.2e-4, 1.2%
+     - none in 40,057, none
+   * - 64 symbols, 16 zero elements (drawn)
+     - none in 61,661, none
+     - none in 40,161, none
+
+A decoy case at 10 dB per symbol with ``0 +1 0 -1 +1 0 0 -1`` therefore
+passes 50 case seeds only about one time in four (0.974^50). The slip fade costs more than with the old rule, because ``R`` trails
+the window and stands above a fading window, and the floor
+``mag(R) >= T`` then holds back some faded windows. In the tuning run a
+``LOSS_FRAC`` of 0x80 kept slightly more faded packets and lost rotated
+ones, and a ``REF_SHIFT`` of 1 kept more rotated packets at the cost of more
+false matches on noise. Holding ``R`` while the loss count is non-zero
+lowered the false matches and lost more faded and rotated packets. A
+rotation that the loop has not removed can turn ``R`` away from the
+symbols, which then count as lost, so at 5.6 degrees per symbol and 3 dB
+10.7% of searches end by preamble loss before the SFD.
 
 A search that starts after the preamble has ended has only noise to build
 ``R`` from. This happens after a confirmation on noise or on the last block

@@ -15,8 +15,11 @@ REF_SHIFT = 2
 EXAMPLE8 = np.array([0, 1, 0, -1, 1, 0, 0, -1])
 EXAMPLE64 = np.repeat(EXAMPLE8, 8)
 
-# lowest despread SNR per symbol of use case 1 (study snr)
-LOWEST_SNR_DB = 5.9
+# lowest despread SNR per symbol of the requirements, a ternary code of 64
+# non-zero elements against 1,024 STS pulses at 15 dB (study snr gives 5.9 dB
+# for the m-sequences of 127 elements that the ranging runs use)
+LOWEST_SNR_DB = 3.0
+RANGING_SNR_DB = 5.9
 
 # slip fade of a multipath preamble at 40 ppm, 3 to 1 over about 25 symbols
 FADE_PERIOD = 25
@@ -94,7 +97,17 @@ def search(v, pattern, thr, loss_frac, loss_count, timeout, stop=True, first=1, 
     loss_at = np.zeros(count, dtype=int)
     live = np.ones(count, dtype=bool)
     passes = np.zeros((count, length + 1), dtype=bool)
+    v = v.copy()
     for j in range(first, min(length, timeout) + 1):
+        if not old:
+            # clip on arrival to the bound that the settled reference gives
+            part = np.maximum(np.abs(ref.real), np.abs(ref.imag))
+            bits = np.where(part >= 1, np.floor(np.log2(np.maximum(part, 1))) + 1, 0)
+            bound = 2.0 ** np.maximum(0, bits - shift + 1)
+            clip = (kept >= settle)[:, None]
+            arrived = v[:, j - 1:j]
+            clipped = np.clip(arrived.real, -bound[:, None], bound[:, None]) + 1j * np.clip(arrived.imag, -bound[:, None], bound[:, None])
+            v[:, j - 1:j] = np.where(clip, clipped, arrived)
         enter = j - k
         if enter >= first:
             u = v[:, enter - 1]
@@ -215,12 +228,14 @@ def main():
         "k8": make_pattern(8, args.seed + 12),
         "k16": make_pattern(16, args.seed + 13),
         "k64": make_pattern(64, args.seed + 14),
+        "std4": np.array([-1, -1, 1, -1]),
+        "std8": EXAMPLE8,
     }
 
     if args.study == "tune":
         # reference leak, loss fraction and count, on genuine packets under
         # fade and rotation and on decoys followed by noise
-        conditions = ((LOWEST_SNR_DB, 0.0, True), (LOWEST_SNR_DB, 5.6, False), (LOWEST_SNR_DB, 2.8, True),
+        conditions = ((RANGING_SNR_DB, 0.0, True), (RANGING_SNR_DB, 5.6, False), (RANGING_SNR_DB, 2.8, True),
                       (10.0, 0.0, True), (10.0, 5.6, True))
         settings = [(shift, frac, cnt, False) for shift in (1, 2, 3) for frac in (0.25, 0.375, 0.5) for cnt in (4, 8, 12)]
         settings.append((2, 0.375, 8, True))
@@ -229,7 +244,7 @@ def main():
             for snr_db, rot, fade in conditions:
                 res = packet_run(args, rng, snr_db, patterns["k8"], rot, fade, frac, cnt, shift=shift, hold=hold)
                 row.append(f"{res['aligned']:.3f}/{res['preloss']:.3f}")
-            for snr_db in (LOWEST_SNR_DB, 10.0):
+            for snr_db in (RANGING_SNR_DB, 10.0):
                 per_symbol, _, _, match_at, loss_at, end = decoy_run(
                     args, rng, snr_db, patterns["k8"], 0.0, False, frac, cnt, shift=shift, hold=hold)
                 row.append(f"decoy {per_symbol:.1e} {np.mean(match_at > 0):.3f}")
@@ -238,7 +253,7 @@ def main():
 
     if args.study == "false":
         for name, pattern in patterns.items():
-            for snr_db in (3.0, LOWEST_SNR_DB, 10.0, 20.0):
+            for snr_db in (LOWEST_SNR_DB, RANGING_SNR_DB, 10.0, 20.0):
                 per_symbol, hits, total, match_at, loss_at, end = decoy_run(
                     args, rng, snr_db, pattern, 0.0, False, args.loss_frac, args.loss_count, shift=args.ref_shift,
                     old=args.rule == "old")
@@ -250,14 +265,14 @@ def main():
         return
 
     if args.study == "detect":
-        extra = {"ex64": EXAMPLE64, "pp-p": np.array([1, 1, -1, 1]), "mm+m": np.array([-1, -1, 1, -1]),
+        extra = {"ex64": EXAMPLE64, "pp-p": np.array([1, 1, -1, 1]),
                  "pp0p": np.array([1, 1, 0, 1])}
         for name, pattern in {**patterns, **extra}.items():
             thr_list = [args.thr] if name != "ex64" else [0.5, 224 / 256, 240 / 256]
             for thr in thr_list:
                 saved = args.thr
                 args.thr = thr
-                for snr_db in (3.0, LOWEST_SNR_DB, 10.0, 20.0):
+                for snr_db in (LOWEST_SNR_DB, RANGING_SNR_DB, 10.0, 20.0):
                     for rot in (0.0, 2.8, 5.6):
                         for fade in (False, True):
                             res = packet_run(args, rng, snr_db, pattern, rot, fade, args.loss_frac, args.loss_count,
@@ -284,7 +299,7 @@ def main():
     if args.study == "rotate":
         # symbols that turn before the estimate command, a new run at the
         # command or none
-        for snr_db in (LOWEST_SNR_DB, 10.0, 40.0):
+        for snr_db in (RANGING_SNR_DB, 10.0, 40.0):
             for rot in (11.25, 22.5):
                 for restart in (False, True):
                     v = stream(rng, args.count, 120, EXAMPLE8, snr_db, 0.0, False, True, turn=(rot, 12))
@@ -303,7 +318,7 @@ def main():
             for thr in (208 / 256, 224 / 256, 240 / 256):
                 args.thr = thr
                 row = [f"shift {shift} thr {round(thr * 256)}:"]
-                for snr_db in (LOWEST_SNR_DB, 10.0, 15.0, 20.0):
+                for snr_db in (RANGING_SNR_DB, 10.0, 15.0, 20.0):
                     res = packet_run(args, rng, snr_db, EXAMPLE64, 0.0, False, args.loss_frac, args.loss_count,
                                      shift=shift, pre=128)
                     row.append(f"{snr_db:.1f} dB {res['aligned']:.3f}/{res['early']:.3f}/{res['late']:.3f}")
