@@ -456,7 +456,7 @@ symbols, which then count as lost, so at 5.6 degrees per symbol and 3 dB
 A search that starts after the preamble has ended has only noise to build
 ``R`` from. This happens after a confirmation on noise or on the last block
 of a short preamble. Without the floor 88% of such searches matched on noise
-before the loss ended them. With it 2.0% did, and the loss ended the others
+before the loss ended them. With it 2.1% did, and the loss ended the others
 after a median of 38 symbols (``--study start --seed 1001``, 8-symbol
 pattern, 4,000 searches).
 
@@ -470,7 +470,7 @@ reference built from them would point away from the corrected symbols that
 follow. The unit therefore starts a new run when the acquisition steps the
 carrier frequency by a large amount. With 12 symbols that turn by 22.5
 degrees before the command, the example pattern ``0 +1 0 -1 +1 0 0 -1``
-found its aligned window in 19.7% of packets at 5.9 dB and 24.3% at 10 dB
+found its aligned window in 19.9% of packets at 5.9 dB and 24.3% at 10 dB
 without the new run, and in 95.1% and 99.9% with it
 (``--study rotate --seed 1001``).
 
