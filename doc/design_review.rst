@@ -236,3 +236,48 @@ the last column names the test or run that covers it or says that none does.
      - high
      - A leaky sum ``T`` of the magnitude of the step between successive reference symbols measures the noise. No window matches while ``mag(R) < T``, which holds back a reference of noise and passes a preamble down to about 2 dB per symbol. With no preamble symbol in the search 2.1% of searches matched on noise, against 88% without the floor, and the loss ended the others after a median of 38 symbols. The floor costs faded packets at the lowest SNR (SFD chapter).
      - ``acc_sfd_study.py --study start --seed 1001``. No top-level case confirms on noise alone
+   * - 44
+     - The SFD chapter took 5.9 dB per symbol as the lowest SNR. A ternary code of length 127 has 64 non-zero elements, which against 1,024 STS pulses at 15 dB gives 3.0 dB, so every figure at the lowest SNR was quoted 3 dB too high.
+     - medium
+     - The chapter derives 3.0 dB from the code weight and restates its table there. At 3.0 dB an 8-symbol pattern with two zero elements passes 5.6e-3 of noise windows after a preamble and 8.4% of decoys match.
+     - ``acc_sfd_study.py --study false`` and ``--study detect`` with ``--seed 1001``
+   * - 45
+     - The false-match rate depends on the pattern, and ``0 +1 0 -1 +1 0 0 -1`` (four zero elements) passes four to five times more noise windows than the 8-symbol pattern of the chapter's table.
+     - medium
+     - The chapter gives the rates per pattern (2.8e-2 per window and 40% of decoys for that pattern at 3.0 dB, 2.8e-3 and 2.6% at 10 dB). A threshold scaled by the noise spread of the pattern was not built, and the README lists the rates as a limit.
+     - ``acc_sfd_study.py --study false --seed 1001``
+   * - 46
+     - A 3 to 1 slip fade at 40 ppm costs a third of the faded packets at 5.9 dB and more at 3 dB, because the reference trails a fading window, and use case 1 at 40 ppm was not run with the rule.
+     - medium
+     - None within the rule. Stated in the SFD chapter (67.1% found at 5.9 dB against 89.1% for the previous rule) and listed in the README. ``make accuracy ACC_PPM_MAX=40`` has not been run on this revision.
+     - ``acc_sfd_study.py --study detect --seed 1001``
+   * - 47
+     - A preamble loss also raises ``o_evt.timeout``, and the interface did not say whether ``CNT_SFD_TO`` counts it, nor what a counter write meeting an increment leaves.
+     - low
+     - ``CNT_SFD_TO`` counts timeouts only, which the register row now says, and a row of Requests that meet gives 1 for a write meeting an increment of any of the three counters, as the register unit already did.
+     - ``los_l31_d4_decoy_pre_loss`` and the SFD timeout cases with their counter step (``make test-top``), compared with the model
+   * - 48
+     - The 64-symbol example at ``SFD_THR`` 224 tolerates about 0.5 degree per symbol, not the 1.3 degrees that the chapter derived from a threshold of 0.5.
+     - medium
+     - The chapter states the tolerance as the arc cosine of the threshold over the distance between the centres, 0.5 degree per symbol for the example, and asks for a settled loop ahead of its first symbol.
+     - The review's run (85% found at 15 dB and 0.5 degree per symbol, 36% at 0.7). None in the repository
+   * - 49
+     - A lost symbol leaves the reference unchanged, so a reference that a rotation has turned away from the symbols stays there and the search ends by loss on a live preamble. A preamble confirmed one turn per block off turned 45 degrees per symbol before the estimate and ended by loss 100 symbols before its SFD.
+     - high
+     - The new run at a frequency step (row 41) clears a reference built before the estimate command, which removes that case. A constant rotation after the estimate still ends searches by loss, in 10.7% before the SFD at 5.6 degrees per symbol and 3.0 dB and in 0.2% at 5.9 dB. A reference that predicts its phase from the step between symbols, as proposed, is not built. Listed in the README.
+     - ``acc_sfd_study.py --study detect --seed 1001`` and ``--study rotate``
+   * - 50
+     - One strong symbol, such as an impulsive interferer below saturation, carried a window or turned the reference, because no symbol was bounded against the preamble amplitude. With one symbol four times the preamble, 7% to 15% of packets matched early.
+     - medium
+     - Each arriving symbol is clipped per part to ``2^b`` with ``b = max(0, nR - sr + 1)``, two to four times the preamble amplitude, once the reference has settled. The review measured every packet aligned with 4x and 8x bursts and the decoy and aligned rates moved by less than one point.
+     - The Monte Carlo of the SFD chapter includes the clip. No top-level case has a burst during the SFD search
+   * - 51
+     - The chapter dropped the weak-pattern limit of row 37, and under the new rule ``+1 +1 -1 +1`` in a faded preamble matched inside it in 61% to 95% of packets.
+     - medium
+     - The chapter again says that the guard rests on the -1 class and that patterns should hold at least three -1 elements, with the review's figures, and the README keeps the limit.
+     - The review's run. None in the repository
+   * - 52
+     - ``SFD_TIMEOUT`` no larger than the symbols the search needs before its first decision, and a pattern without non-zero elements, can never match, and START accepts both.
+     - low
+     - Stated in the SFD chapter as firmware rules. A START check was not added, because the random packets of the testbench draw such timeouts and a check would refuse them.
+     - Text only
