@@ -238,16 +238,18 @@ on.
 
    make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout" TB_SEED_FIRST=31001 TB_SEED_COUNT=50
 
-The three SFD timeout cases ran with 50 case seeds each on the SFD rule with
-the preamble reference (``make test-seeds TB_JOBS=2 TB_SEED_CASES="los_l31_d4_sfd_timeout
-los_l31_d4_ppm_p3_sfd_timeout los_l31_d4_decoy_sfd_timeout200"
-TB_SEED_FIRST=31001 TB_SEED_COUNT=50``). Every run was bit-exact with the
-model. In 68 of the 100 runs with a counter step the first search ended by
-preamble loss, in the other 32 by the SFD timeout.
+The three SFD timeout cases and ``los_l31_d4_decoy_pre_loss`` ran with 50
+case seeds each on the SFD rule with the settled reference, its step floor
+and the clip (``make test-seeds TB_JOBS=2 TB_SEED_CASES="los_l31_d4_sfd_timeout
+los_l31_d4_ppm_p3_sfd_timeout los_l31_d4_decoy_sfd_timeout200
+los_l31_d4_decoy_pre_loss" TB_SEED_FIRST=31001 TB_SEED_COUNT=50``). No run
+differed from the model. Of the 150 runs with a counter step, the first
+search ended by preamble loss in 108 and by the SFD timeout in 30, and in 12
+the model found no result.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 36 16 48
 
    * - Case
      - Seeds 31001 to 31050
@@ -256,11 +258,22 @@ preamble loss, in the other 32 by the SFD timeout.
      - 50 passed
      - none
    * - ``los_l31_d4_ppm_p3_sfd_timeout``
-     - 48 passed
-     - 31029 and 31041, kept as case files. After the timeout the 32-symbol preamble of the packet is confirmed too late for a qualified pass or a settled frequency ahead of the SFD (``RES_FREQ`` 8,878 and 17,331 against 403), so the packet reports ``PRE_NONE`` and ``INCONSISTENT`` and a first path 31.7 ns and 14.8 ns early. The model of the previous SFD rule gives the same result on both seeds.
+     - 38 passed
+     - 31007, 31010, 31012, 31029, 31031, 31032, 31034, 31038, 31041, 31042, 31046 and 31050, kept as case files. The search on the packet after the decoy's timeout ends by preamble loss (7 seeds) or by the SFD timeout of 32 symbols (5 seeds) without a match, and the packet ends at the receive timeout. In seed 31007 the packet is confirmed with 4 preamble symbols left ahead of its SFD, fewer than the 8 kept symbols that the reference needs before a window may match.
    * - ``los_l31_d4_decoy_sfd_timeout200``
      - 50 passed
      - none
+   * - ``los_l31_d4_decoy_pre_loss``
+     - 50 passed
+     - none
+
+An earlier run of the three SFD timeout cases on the first version of the
+rule, without the settling condition, the step floor, the run at a
+frequency step and the clip, passed 148 of 150. Seeds 31029 and 31041 of
+``los_l31_d4_ppm_p3_sfd_timeout`` failed there because the packet was
+confirmed too late for a qualified pass or a settled frequency ahead of the
+SFD (``RES_FREQ`` 8,878 and 17,331 against 403), so it reported ``PRE_NONE``
+and ``INCONSISTENT`` and a first path 31.7 ns and 14.8 ns early.
 
 Features at the top level
 -------------------------
