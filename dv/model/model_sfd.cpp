@@ -238,11 +238,11 @@ void Sfd::cycle(int64_t t, const Smp& smp, const BlkBeat& blk, const AcqEvt& acq
   }
   if (state_ == IDLE) return;
 
-  // A carrier step of 1/64 turn per symbol or more starts a new run at the
+  // A carrier step of 1/32 turn per symbol or more starts a new run at the
   // first symbol whose output comes 4 cycles after the step or later.
   int64_t freq_step = std::llabs(acq_evt.freq - last_freq_);
   last_freq_ = acq_evt.freq;
-  if (state_ == SEARCH && t > confirm_cycle_ && !decided_ && freq_step * n_ >= (int64_t(1) << 18))
+  if (state_ == SEARCH && t > confirm_cycle_ && !decided_ && freq_step * n_ >= (int64_t(1) << 19))
     run_pending_ = true;
 
   // match or timeout raised in this cycle
