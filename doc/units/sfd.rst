@@ -468,15 +468,17 @@ Symbols despread between the confirmation and the estimate command of
 half a turn per block (22.5 degrees per symbol) with bins of one turn. A
 reference built from them would point away from the corrected symbols that
 follow. The unit therefore starts a new run when the acquisition steps the
-carrier frequency by a large amount. With 12 symbols that turn by 22.5
+carrier frequency by a large amount. A smaller step is left alone, because a
+new run needs ``K + 2^(sr+1)`` preamble symbols after it, which a short
+preamble confirmed late in a sweep does not have. With 12 symbols that turn by 22.5
 degrees before the command, the example pattern ``0 +1 0 -1 +1 0 0 -1``
 found its aligned window in 19.9% of packets at 5.9 dB and 24.3% at 10 dB
 without the new run, and in 95.1% and 99.9% with it
 (``--study rotate --seed 1001``).
 
 Let ``F(t)`` be ``i_acq_evt.freq`` in cycle ``t``. In every cycle ``t`` in
-the search state, a step with ``|F(t) - F(t-1)| * N >= 2^18``, at least
-1/64 turn per symbol, makes a new run pending. The run starts at the first symbol
+the search state, a step with ``|F(t) - F(t-1)| * N >= 2^19``, at least
+1/32 turn (11.25 degrees) per symbol, makes a new run pending. The run starts at the first symbol
 whose ``o_sym.valid`` is in cycle ``t + 4`` or later: that symbol becomes
 symbol 1 of the new run, and ``R``, ``T``, ``h`` and ``kept`` are cleared
 before it is processed. A decision in progress is made with the old state. A
