@@ -224,7 +224,7 @@ the last column names the test or run that covers it or says that none does.
    * - 41
      - Symbols despread between the confirmation and the estimate command turn at the offset from the confirmed bin, up to 22.5 degrees per symbol with bins of one turn, and entered the reference. The pattern ``0 +1 0 -1 +1 0 0 -1`` then matched at symbol 9, 119 symbols before its SFD, in a noiseless walk at 22.5 degrees per symbol, and inside the preamble in every noiseless packet from 18 degrees per symbol.
      - high
-     - A step of ``i_acq_evt.freq`` by at least 1/64 turn per symbol during the search starts a new run, which clears the window, the reference, its step floor and both counts, so the turned symbols are dropped at the estimate command. Clearing at every estimate command, as proposed, was not taken, because a 32-symbol preamble at 0 ppm then keeps no reference symbol before its SFD. With 12 turning symbols at 22.5 degrees the aligned window is found in 95.1% of packets at 5.9 dB and 99.9% at 10 dB, against 19.9% and 24.3% without the new run.
+     - A step of ``i_acq_evt.freq`` by at least 1/32 turn per symbol during the search starts a new run, which clears the window, the reference, its step floor and both counts, so the turned symbols are dropped at the estimate command. Clearing at every estimate command, as proposed, was not taken, because a 32-symbol preamble at 0 ppm then keeps no reference symbol before its SFD. A first limit of 1/64 turn started new runs at the moderate estimate steps of a 32-symbol preamble at +3 ppm confirmed late in a sweep, and ``los_l31_d4_ppm_p3_sfd_timeout`` failed with 8 of the case seeds 31001 to 31040 (one of them failing before). With 12 turning symbols at 22.5 degrees the aligned window is found in 95.1% of packets at 5.9 dB and 99.9% at 10 dB, against 19.9% and 24.3% without the new run.
      - ``acc_sfd_study.py --study rotate --seed 1001``. The offset cases of ``make test-top``, compared with the model
    * - 42
      - The reference is judged from its first kept symbol, when it holds a quarter of its settled value, so the threshold starts at a quarter. ``+1 +1 0 +1`` matched at symbol 5 inside the preamble at any ``SFD_THR``, the 64-symbol example matched 1 to 3 symbols early with 2 to 15 preamble symbols after the confirmation, and decoys that ended soon after the confirmation matched in up to 96%.

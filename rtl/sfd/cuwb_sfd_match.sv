@@ -46,8 +46,8 @@ module cuwb_sfd_match
   localparam int DELTA_W = NCO_W + 1;
   localparam int DELTA_HALF_W = NCO_W / 2;
   localparam int STEP_PROD_W = DELTA_HALF_W + LAG_W + 1;
-  // a frequency step of 2^18 / 2^24 cycle per sample over a symbol of N samples is 1/64 turn
-  localparam int STEP_TURN_SHIFT = 18;
+  // a frequency step of 2^19 / 2^24 cycle per sample over a symbol of N samples is 1/32 turn
+  localparam int STEP_TURN_SHIFT = 19;
 
   typedef struct packed {
     logic signed [SUM_W-1:0] re;
