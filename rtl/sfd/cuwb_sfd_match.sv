@@ -397,7 +397,7 @@ module cuwb_sfd_match
     end
   end
 
-  // correlation sum, counts and threshold products of the counts
+  // correlation sum and class sizes
   sum_cplx_t d1_corr_r;
   sum_cplx_t d1_plus_r;
   sum_cplx_t d1_minus_r;

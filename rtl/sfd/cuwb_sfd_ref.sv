@@ -213,7 +213,6 @@ module cuwb_sfd_ref
     s7_lo_lt_r <= scaled_low[LIMIT_HALF_W-1:0] < s6_limit_r[LIMIT_HALF_W-1:0];
   end
 
-  // the lost symbol and the leaked reference
   // a symbol is never lost before the reference has settled
   logic s8_lost_r;
   symv_cplx_t s8_value_r;
