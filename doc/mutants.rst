@@ -154,16 +154,15 @@ the reason.
 A reset row is killed only by a stimulus in which the register holds another
 value when the reset or flush should clear it. The testbench starts every flop
 at a value drawn from the case seed, so a single packet after reset shows such
-a bug only by chance. Row m11 keeps the imaginary low half of the running SFD
-total at a flush, and its case ``los_l31_d4_sfd_timeout_weak_ref`` therefore
-holds two searches in one packet. The first search, on a decoy preamble, ends
-in an SFD timeout and leaves a total behind. The second matches on a reference
-of ten preamble symbols at an ADC level of 2 LSB, about 7,400 in magnitude,
-which a kept total of up to 65,535 in the imaginary part turns away from the
-SFD symbols. At the default ADC level of 24 LSB a preamble symbol despreads to
-about 8,000 in magnitude. The 16-symbol reference of ``los_l31_d4_sfd_timeout``
-is then about 127,000, which the kept total turns by less than the 60 degrees
-that a threshold of 0.5 allows, so the row survives that case.
+a bug only by chance. Row m11 keeps the imaginary part of the SFD reference
+at a flush, and its case ``los_l31_d4_sfd_timeout_weak_ref`` therefore holds
+two searches in one packet. The first search, on a decoy preamble, ends
+without a match and leaves a reference behind. The second builds its
+reference from the preamble of the packet at an ADC level of 2 LSB, and the
+kept imaginary part changes its outcome against the model. The row was moved
+from the running total of the earlier matcher, which the reference
+replaced, and ``make mutants MUT_IDS="m10 m11" MUT_UNITS=sfd`` kills both
+rows of the unit on the current matcher.
 
 Drawing rows
 ------------
