@@ -37,7 +37,7 @@ with ``N passed, N failed``.
      - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse
    * - ``cuwb_fp``
      - ``make test-unit-fp``
-     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, a weak path ahead of the peak, noise only
+     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only
    * - Register header
      - part of ``make test-top``
      - ``sw/cuwb_regs.h`` against the register map and against values read back through APB
@@ -66,7 +66,7 @@ Top-level cases
    * - Stream errors
      - underrun in mid-segment, early and late TLAST, stale beats after a timeout and an abort, extra beats after the last needed word, ADC gap, each followed by a packet whose polarities must match exactly
    * - Acquisition errors
-     - SFD timeout after a false preamble detection followed by a good packet in the same receive window, receive timeout in the acquisition and in the SFD search
+     - SFD timeout after a false preamble detection followed by a good packet in the same receive window, a decoy preamble without SFD whose search ends by preamble loss well before ``SFD_TIMEOUT``, receive timeout in the acquisition and in the SFD search
    * - Hostile input
      - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet, a DC offset at the ADC, energy 20 ns ahead of the first path that repeats the preamble and SFD but not the STS
    * - Registers
@@ -82,7 +82,13 @@ Further cases cover the minimum preamble at 40 ppm, a 64-symbol preamble that
 ends before the sweep reaches its bin (a receive timeout, then the full
 packet), the aligner fraction in the timestamp at +20 and -20 ppm, two
 near-equal paths 7 taps apart, the 64-symbol SFD on and off a block boundary,
-a 4-symbol SFD and an SFD timeout that restarts the sweep. Later cases put
+a 4-symbol SFD and an SFD timeout that restarts the sweep.
+``los_l31_d4_decoy_pre_loss`` sends a 64-symbol decoy preamble without SFD
+and 6,000 chips of noise ahead of the packet, with ``SFD_TIMEOUT`` 400. The
+search on the decoy must end by preamble loss (``expect_pre_loss`` 1), in
+time for the packet, which must be received within 0.3 ns. With
+``LOSS_COUNT`` 0 the model driver keeps searching on the grid of the decoy
+until the receive window ends, and the packet is lost. Later cases put
 the offset half a bin from the nearest bin centre, run a noise-only sweep
 that must not confirm, place a strong preamble 1.8 turns per block from its
 bin, follow a decoy preamble without an SFD by noise, and take the preamble
@@ -90,6 +96,16 @@ first path from a pass that ends just before the SFD or leave out one still
 running at the match. Where the preamble
 meets the limit of the interface specification, the scoreboard also checks
 ``RES_FREQ`` against the channel's offset within the tolerance given there.
+
+Two cases send a raised-cosine pulse of roll-off 0.5 instead of 0.8, with
+``EDGE_CURV`` set to 189 as ``dv/chan/pulse_curvature.py`` computes it from
+that pulse, and place the first path on tap 0
+(``los_l31_d4_roll05_win_first``) and on tap 255
+(``los_l31_d4_roll05_win_last``). On these two packets the model driver
+places the first path 0.07 ns from the truth with the reset value 223 and
+0.02 ns with 189. A roll-off of 0.3 does not suit these cases, because at the
+reset ``PEAK_FRAC`` the preamble search takes a sidelobe of that pulse three
+taps ahead of the path as the first path.
 
 Three cases take the short-SFD limit of the preamble first path. Each SFD
 starts exactly at the end of a block, and the confirmed lag ``q`` is 59. The
@@ -205,6 +221,60 @@ directed cases, into ``build/tb/soak`` (``<BUILD>/tb/soak`` when ``BUILD``
 is set), and also counts the packets drawn with an offset
 (``make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376``).
 
+Case seeds
+----------
+
+``make test-seeds`` runs directed cases again with other case seeds, outside
+CI. Each case named in ``TB_SEED_CASES`` runs ``TB_SEED_COUNT`` times from
+seed ``TB_SEED_FIRST`` on, as a copy of its case file in which only the seed
+line changes, into ``build/tb/seeds/<case>_seed<N>``. The seed draws the
+channel, the noise, the packet start, the testbench agents and the initial
+state. The target prints a pass or fail line per seed and the totals, and
+fails when any seed fails. A failing seed is copied to
+``dv/tests/cases/<case>_seed<N>.txt``, so ``make test-top`` runs it from then
+on.
+
+.. code-block:: text
+
+   make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout" TB_SEED_FIRST=31001 TB_SEED_COUNT=50
+
+The three SFD timeout cases and ``los_l31_d4_decoy_pre_loss`` ran with 50
+case seeds each on the SFD rule with the settled reference, its step floor
+and the clip (``make test-seeds TB_JOBS=2 TB_SEED_CASES="los_l31_d4_sfd_timeout
+los_l31_d4_ppm_p3_sfd_timeout los_l31_d4_decoy_sfd_timeout200
+los_l31_d4_decoy_pre_loss" TB_SEED_FIRST=31001 TB_SEED_COUNT=50``). No run
+differed from the model. Of the 150 runs with a counter step, the first
+search ended by preamble loss in 108 and by the SFD timeout in 30, and in 12
+the model found no result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 48
+
+   * - Case
+     - Seeds 31001 to 31050
+     - Failing seeds
+   * - ``los_l31_d4_sfd_timeout``
+     - 50 passed
+     - none
+   * - ``los_l31_d4_ppm_p3_sfd_timeout``
+     - 38 passed
+     - 31007, 31010, 31012, 31029, 31031, 31032, 31034, 31038, 31041, 31042, 31046 and 31050, kept as case files. The search on the packet after the decoy's timeout ends by preamble loss (7 seeds) or by the SFD timeout of 32 symbols (5 seeds) without a match, and the packet ends at the receive timeout. In seed 31007 the packet is confirmed with 4 preamble symbols left ahead of its SFD, fewer than the 8 kept symbols that the reference needs before a window may match.
+   * - ``los_l31_d4_decoy_sfd_timeout200``
+     - 50 passed
+     - none
+   * - ``los_l31_d4_decoy_pre_loss``
+     - 50 passed
+     - none
+
+An earlier run of the three SFD timeout cases on the first version of the
+rule, without the settling condition, the step floor, the run at a
+frequency step and the clip, passed 148 of 150. Seeds 31029 and 31041 of
+``los_l31_d4_ppm_p3_sfd_timeout`` failed there because the packet was
+confirmed too late for a qualified pass or a settled frequency ahead of the
+SFD (``RES_FREQ`` 8,878 and 17,331 against 403), so it reported ``PRE_NONE``
+and ``INCONSISTENT`` and a first path 31.7 ns and 14.8 ns early.
+
 Features at the top level
 -------------------------
 
@@ -267,6 +337,9 @@ run through the same testbench.
    * - SFD timeout after a false detection, ``CNT_SFD_TO``
      - ``los_l31_d4_sfd_timeout``, ``los_l31_d4_ppm_p3_sfd_timeout`` (both with a counter write in the timeout cycle), ``los_l31_d4_sfd_timeout_weak_ref``
      - model, SFD_TIMEOUT event
+   * - Preamble loss, ``CNT_PRE_LOSS``, PRE_LOSS event
+     - ``los_l31_d4_decoy_pre_loss`` (counter write in the loss cycle), ``los_l31_d4_decoy_sfd_timeout200``, ``los_l31_d4_sfd_timeout_seed31007``
+     - model, ``expect_pre_loss``
    * - Preamble CIR of 1,024 taps, CIR readout window
      - every case (four pages, both fields)
      - model, word by word
@@ -297,8 +370,8 @@ run through the same testbench.
    * - Weak first path 30 ns ahead of the peak
      - ``mp_l31_d4_weak_fp30``, ``mp_l127_d1_weak_fp30``
      - model, truth
-   * - Sub-tap interpolation, edge-tap rule
-     - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``
+   * - Sub-tap interpolation, edge-tap rule, ``EDGE_CURV``
+     - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``, ``los_l31_d4_roll05_win_first``, ``los_l31_d4_roll05_win_last``
      - model, truth
    * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``
      - ``mp_l31_d4_early_energy``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases

@@ -317,6 +317,7 @@ class Acq {
 struct SfdEvt {
   bool match = false;
   bool timeout = false;
+  bool loss = false;
   uint32_t rmarker = 0;
 };
 
@@ -330,12 +331,15 @@ struct CirBeat {
 
 struct SymbolTrace {
   int index = 0;
+  int run_index = 0;
   uint32_t start = 0;
   Cplx val;
   int64_t cycle = 0;
   bool match = false;
   int64_t lhs = 0;
   int64_t rhs = 0;
+  bool lost = false;
+  int loss_count = 0;
 };
 
 class Sfd {
@@ -354,10 +358,14 @@ class Sfd {
   int64_t match_cycle = -1;
   uint32_t rmarker = 0;
   int timeouts = 0;
+  int losses = 0;
 
  private:
   enum State { IDLE, WAIT, SEARCH, FINISH };
   void despread(int64_t t, uint32_t chip);
+  void start_run();
+  bool settled() const;
+  void update_reference(const Cplx& u, SymbolTrace& trace);
   bool decide(int j, SymbolTrace& trace);
 
   Config cfg_;
@@ -369,6 +377,14 @@ class Sfd {
   int64_t next_start_ = 0;
   int sym_index_ = 0;
   std::vector<Cplx> values_;
+  Cplx ref_;
+  Cplx previous_;
+  bool entered_ = false;
+  int64_t step_sum_ = 0;
+  int loss_count_ = 0;
+  int kept_ = 0;
+  bool run_pending_ = false;
+  int64_t last_freq_ = 0;
   int passes_ = 0;
   bool in_pass_ = false;
   int pass_lag_ = 0;

@@ -35,11 +35,12 @@ function automatic void spec_registers(ref reg_spec_t regs[$]);
   regs.push_back(reg_spec(12'h004, "VERSION", ACCESS_RO, 1, VERSION_VALUE, 0));
   regs.push_back(reg_spec(12'h008, "CTRL", ACCESS_WO, 1, 0, 0));
   regs.push_back(reg_spec(12'h00C, "STATUS", ACCESS_RO, 1, 32'h20, 0));
-  regs.push_back(reg_spec(12'h010, "EVENTS", ACCESS_W1C, 1, 0, 32'h7FF));
-  regs.push_back(reg_spec(12'h014, "IRQ_EN", ACCESS_RW, 1, 0, 32'h7FF));
+  regs.push_back(reg_spec(12'h010, "EVENTS", ACCESS_W1C, 1, 0, 32'hFFF));
+  regs.push_back(reg_spec(12'h014, "IRQ_EN", ACCESS_RW, 1, 0, 32'hFFF));
   regs.push_back(reg_spec(12'h01C, "SYSTIME_HI", ACCESS_RO, 1, 0, 0));
   regs.push_back(reg_spec(12'h020, "CNT_FALSE_DET", ACCESS_CLEAR, 1, 0, 0));
   regs.push_back(reg_spec(12'h024, "CNT_SFD_TO", ACCESS_CLEAR, 1, 0, 0));
+  regs.push_back(reg_spec(12'h028, "CNT_PRE_LOSS", ACCESS_CLEAR, 1, 0, 0));
   regs.push_back(reg_spec(12'h040, "PRE_CFG", ACCESS_RW, 1, 32'h0000_047F, 32'h0000_1F7F));
   regs.push_back(reg_spec(12'h044, "ACQ_CFG", ACCESS_RW, 1, 32'h0080_0280, 32'h00FF_FFFF));
   regs.push_back(reg_spec(12'h048, "NCO_START", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
@@ -53,6 +54,8 @@ function automatic void spec_registers(ref reg_spec_t regs[$]);
   regs.push_back(reg_spec(12'h068, "FP_CONS", ACCESS_RW, 1, 32'h0080_4008, 32'h00FF_FFFF));
   regs.push_back(reg_spec(12'h06C, "RX_TIMEOUT", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
   regs.push_back(reg_spec(12'h070, "NBI_CFG", ACCESS_RW, 1, 32'h0001_6001, 32'h0007_FF01));
+  regs.push_back(reg_spec(12'h074, "SFD_LOSS", ACCESS_RW, 1, 32'h0002_0860, 32'h0003_FFFF));
+  regs.push_back(reg_spec(12'h078, "FP_EDGE", ACCESS_RW, 1, 32'h0000_00DF, 32'h0000_03FF));
   for (int w = 0; w < 8; w++)
     regs.push_back(reg_spec(12'(12'h080 + 4 * w), $sformatf("PRE_CODE%0d", w), ACCESS_RW, 0, 0, 32'hFFFF_FFFF));
   for (int w = 0; w < 4; w++)
