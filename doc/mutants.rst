@@ -308,37 +308,15 @@ the reason.
 A reset row is killed only by a stimulus in which the register holds another
 value when the reset or flush should clear it. The testbench starts every flop
 at a value drawn from the case seed, so a single packet after reset shows such
-<<<<<<< HEAD
-a bug only by chance. Row m11 keeps the imaginary low half of the running SFD
-total at a flush and at reset. Under that bug the half never returns to a
-defined value. Each search starts from the random start value of the flop
-plus the totals of all earlier searches, modulo 2^16, and a search is
-disturbed unless that sum lies near zero. A case with one sensitive search is
-therefore killed only for most start values.
-
-The case of the row, ``los_l31_d4_abort_weak_ref``, runs the same packet three
-times: once to an ABORT in segment 0, once as the packet that follows the
-abort, and once as the checked packet. Each search matches on a reference of
-about ten preamble symbols at an ADC level of 2 LSB, about 7,400 in magnitude,
-which a kept total in the imaginary part turns away from the SFD symbols. An
-undisturbed search leaves a total ``T`` behind, a value given by the stimulus
-alone, so the three searches start from ``s``, ``s + T`` and ``s + 2T`` unless
-an earlier one was already disturbed. With every flop started at zero (``+verilator+rand+reset+0``) the
-first search is exact and the second is disturbed by ``T``. Run on the mutant
-build of ``make mutants MUT_IDS=m11``, the case failed with its case seed, with
-start seeds 7001 to 7008 and with every flop at zero. With the case seed and
-with seed 7004 the packet after the abort passed and the checked packet
-failed. In the other runs the packet after the abort already failed.
-
-The earlier case of the row, ``los_l31_d4_sfd_timeout_weak_ref``, stays in
-the suite. Its first search runs on a decoy preamble and ends in an SFD
-timeout, and the kill came from its second search, so it rested on the start
-value: in a replay on the model, 1,023 of 1,024 start values changed the
-result. At the
-default ADC level of 24 LSB a preamble symbol despreads to about 8,000 in
-magnitude. The 16-symbol reference of ``los_l31_d4_sfd_timeout`` is then about
-127,000, which the kept total turns by less than the 60 degrees that a
-threshold of 0.5 allows, so the row survives that case.
+a bug only by chance. Row m11 keeps the imaginary part of the SFD reference
+at a flush, and its case ``los_l31_d4_sfd_timeout_weak_ref`` therefore holds
+two searches in one packet. The first search, on a decoy preamble, ends
+without a match and leaves a reference behind. The second builds its
+reference from the preamble of the packet at an ADC level of 2 LSB, and the
+kept imaginary part changes its outcome against the model. The row was moved
+from the running total of the earlier matcher, which the reference
+replaced, and ``make mutants MUT_IDS="m10 m11" MUT_UNITS=sfd`` kills both
+rows of the unit on the current matcher.
 
 Drawing rows
 ------------
