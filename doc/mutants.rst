@@ -154,160 +154,6 @@ the reason.
 A reset row is killed only by a stimulus in which the register holds another
 value when the reset or flush should clear it. The testbench starts every flop
 at a value drawn from the case seed, so a single packet after reset shows such
-
-The mutation check plants one deliberate bug at a time in the RTL and runs
-the one test that should catch it. Each bug is a one-line change listed in
-``dv/mutants.csv``, whose rows are shown at the end of this chapter. A row is
-applied to a copy of ``rtl/`` under ``build/mutants/<id>/`` for a single run.
-The product files are never edited, and no product file carries a switch that
-enables a bug.
-
-Each row gives the line as it stands in the product (old text), the line with
-the bug (new text) and the test that must fail. The test is one of these:
-
-* the name of one top-level case in ``dv/tests/cases/`` (for example
-  ``los_l31_d4_registers``), for the units checked at the top level
-  (``cuwb_fe``, ``cuwb_sfd``, ``cuwb_sts_feed``, ``cuwb_seg_comb`` and
-  ``cuwb_csr``);
-* ``test-unit-acq``, ``test-unit-sts_corr`` or ``test-unit-fp``, for the three
-  units with their own testbench;
-* ``test-top``, the whole top-level suite, for a row whose case has not been
-  chosen yet.
-
-A case is entered in a row only after the row's bug was run against it and
-killed. Running one case instead of the suite keeps the check within the CI
-time budget.
-
-Running
--------
-
-``make mutants`` runs ``scripts/mutants.py run``, which takes every selected
-row through these steps:
-
-#. ``rtl/`` is copied to ``build/mutants/<id>/rtl/``.
-#. The old text is looked up at its line in the copy. If the line has moved,
-   the one identical line in the same file is used. If there is none, or more
-   than one, the row is reported as gone and is not run.
-#. The line is replaced by the new text with its indentation kept.
-#. A flat file list is written to ``build/mutants/<id>/rtl.f``. It names the
-   mutated file in the copy and every other file at its path in ``rtl/``, so
-   that Verilator writes the same C++ for the unchanged modules as in the
-   baseline build and ccache compiles only the files that the change
-   touches. For a unit testbench the list holds only ``rtl/pkg``,
-   ``rtl/common`` and the unit's own folder.
-#. The test is built against the copy. The Verilator dependency file must
-   name the mutated file of the copy, or the row is an error.
-#. The test is run.
-
-The make targets are pointed at the copy through variables on the make
-command line.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 40 35
-
-   * - Test
-     - Make targets
-     - Variables
-   * - case
-     - ``tb-build`` and ``<TB_BUILD>/run/<case>/result`` of ``dv/tb/tb.mk``
-     - ``TB_RTL_F``, ``TB_BUILD``
-   * - ``test-top``
-     - ``test-top``
-     - ``TB_RTL_F``, ``TB_BUILD``
-   * - ``test-unit-<unit>``
-     - ``test-unit-<unit>``
-     - ``UNIT_COMMON`` (empty), ``UNIT_RTL_<unit>``, ``UNIT_BUILD``
-
-Before the rows, every test in use is built and run once on an unmutated
-copy. The top-level cases share one build there. If a test fails without a
-bug, every row of that test is an error, because a failure could not be
-credited to the bug. A row is built only after the baseline build of its
-test has finished, so that the objects of that build are in the ccache, and
-the unit rows run ahead of the top-level ones.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Variable
-     - Use
-   * - ``MUT_UNITS``
-     - Units whose rows run. CI lists the units whose own tests pass. The default is all eight.
-   * - ``MUT_IDS``
-     - Row ids to run, when only some are wanted.
-   * - ``MUT_TIMEOUT``
-     - Wall-clock limit in seconds for each build, test or proof step of a row (1,800).
-   * - ``MUT_JOBS``
-     - Rows run in parallel (1).
-   * - ``MUT_BUILD_JOBS``
-     - Jobs of each build (2).
-   * - ``MUT_SEED``, ``MUT_COUNT``
-     - Seed and row count of ``make mutants-draw``.
-
-Verdicts
---------
-
-A row is killed only when its test fails for a reason the testbench gives.
-The make output and every ``sim.log`` under the row's folder are searched for
-a line that starts with ``MISMATCH`` (a failed check, which includes the cycle
-watchdog of the testbenches) or ``WATCHDOG``, and for the Verilator message
-``Assertion failed``. Case is ignored. A case fails when its ``result`` file
-does not start with ``PASS``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 60 25
-
-   * - Verdict
-     - Condition
-     - Counted as
-   * - killed
-     - The test fails with one of the lines above.
-     - passed
-   * - survived
-     - The test passes.
-     - failed
-   * - equivalent
-     - The test passes and the proof named by the row passes.
-     - neither
-   * - waived
-     - The test passes and the row carries a waiver.
-     - neither
-   * - not built
-     - The build fails.
-     - failed
-   * - timed out
-     - A step runs past ``MUT_TIMEOUT``.
-     - failed
-   * - gone
-     - The old text is not found exactly once in its file.
-     - failed
-   * - error
-     - The test fails without one of the lines above, the build did not compile the copy, or the test fails without the bug.
-     - failed
-
-One complete run of ``make mutants MUT_JOBS=4`` took 21 minutes on a shared,
-heavily loaded 8-core machine, with the objects of an earlier top-level
-baseline build in the ccache: 27 rows killed, m17 equivalent, m13 and m14
-waived.
-
-The script writes one line per row to ``build/mutants/results.txt`` and
-prints ``N passed, N failed``. It exits non-zero when any row failed or none
-passed. It refuses to start while ``dv/mutants.csv`` differs from the
-committed copy, or when more than two rows carry a waiver.
-
-A survivor gets a case that kills it, or a proof that it is equivalent. The
-proof is an ``eqy`` configuration in the repository, named by its path in the
-``proof`` column. It is run in ``build/mutants/<id>/``, where ``gold.f`` lists
-the product files and ``gate.f`` the mutated copy, both with absolute paths.
-Wrapper modules named ``<id>_*.sv`` beside the proof are copied into that
-folder, so the proof can read them by name. A waiver is a sentence that gives
-the reason.
-
-A reset row is killed only by a stimulus in which the register holds another
-value when the reset or flush should clear it. The testbench starts every flop
-at a value drawn from the case seed, so a single packet after reset shows such
 a bug only by chance. Row m11 keeps the imaginary part of the SFD reference
 at a flush, and its case ``los_l31_d4_sfd_timeout_weak_ref`` therefore holds
 two searches in one packet. The first search, on a decoy preamble, ends
