@@ -313,7 +313,7 @@ run through the same testbench.
      - ``los_l31_d4_requests``, ``los_l31_d4_stream_errors``, ``los_l31_d4_reset_phases``
      - START_ERR, the running packet unchanged
    * - ABORT in every phase, START with ABORT, ABORT around the result and after DONE
-     - ``los_l31_d4_abort_phases``, ``mp_l31_d4_abort_done``, ``los_l31_d4_abort``
+     - ``los_l31_d4_abort_phases``, ``mp_l31_d4_abort_done``, ``los_l31_d4_abort``, ``los_l31_d4_abort_weak_ref`` (ABORT in segment 0 at an ADC level of 2 LSB)
      - model run with the same ABORT cycle, BUSY clear within 18 cycles of the request
    * - Receive timeout
      - ``los_l31_d4_stream_errors`` (acquisition), ``mp_l31_d4_rx_timeout``, ``mp_l127_d4_ppm_m40_psr64_rx_timeout``, ``los_l31_d4_rx_timeout_sfd`` (SFD search)
@@ -366,24 +366,42 @@ of the search. The preamble search then takes a sidelobe as the first path
 and the packet raises INCONSISTENT, so ``los_l64_d8_symbol512`` sets
 ``PEAK_FRAC`` to 0x10.
 
-The features below have no top-level check.
+The features below have no case in ``make test-top``. Each has a proof on its
+unit (Formal proofs), and the same properties run as concurrent assertions in
+every top-level case.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 35 35
 
    * - Feature
      - Reason
+     - Check
    * - ``SYSTIME_HI`` latched by a read of ``SYSTIME_LO``, wrap of the system time
-     - bits 39:32 first change after 2^25 cycles (33.6 million), far beyond a simulation run
+     - bits 39:32 first change after 2^25 cycles (33.6 million), and the time wraps after 2^33
+     - ``csr_regs``, and ``make test-systime`` through the first change of ``SYSTIME_HI``
    * - saturation of ``CNT_FALSE_DET`` and ``CNT_SFD_TO``
      - needs 65,535 events
-   * - saturation of the net slip at ±127 samples
+     - ``csr_regs``
+   * - saturation of the net slip at -128 and 127 samples
      - needs about 3,000 symbols after confirmation at 40 ppm, about 1.5 million cycles
+     - ``fe_align_wrap``, ``fe_align_slip`` (fails)
    * - wrap of the chip index at 2^24
      - the receive window must end before it
-   * - noise estimate against the chi-square expectation
-     - a statistical property, measured by ``make accuracy`` on the model, which is bit-exact with the RTL on the noise packets of ``make accuracy-ci``
+     - ``fe_align_wrap``
+
+``make test-systime`` runs outside CI on a testbench of its own
+(``dv/tb/cuwb_tb_systime.sv``) with every bound assertion. It holds the block
+idle, reads ``SYSTIME_HI`` before any read of ``SYSTIME_LO``, and reads
+``SYSTIME_LO`` 4 cycles before bits 39:32 first change and ``SYSTIME_HI`` 8
+cycles after, then both again after the change and ``SYSTIME_HI`` once more
+alone. Each value is checked against the testbench's own cycle count. One
+run passed its 8 checks over 33,554,498 cycles. It took 86 minutes on a heavily
+loaded machine, 4 minutes of build and 1,666 s of processor time for the
+simulation, about 20,000 cycles per second. The wrap of the whole 40-bit time
+would take 2^33 cycles, about five days at that rate, so it has no run. The
+noise estimate against the chi-square expectation is a statistical property,
+measured by ``make accuracy`` (Statistical runs).
 
 Initial values
 --------------
@@ -508,15 +526,17 @@ so the report reads every bin from the coverage data.
    * - ``cg_first_path``
      - ``FP_TAP`` 0 and 255 in ``RES_FP``
    * - ``cg_flag``
-     - INCONSISTENT and NONCOH in ``RES_FLAGS``, an SFD timeout (event or counter), the CIR window read during a packet answered with PSLVERR, and an interferer detected by the model on the same stimulus
+     - INCONSISTENT and NONCOH in ``RES_FLAGS``, an SFD timeout (event or counter), the CIR window read during a packet answered with PSLVERR, and an interferer detected (``NBI_STATE`` notching or tracking in ``RES_NBI``)
    * - ``cg_blank``
      - blanked samples in each segment (``RES_BLANK0`` to ``RES_BLANK3``)
    * - ``cg_aligner``
      - a drop or an insert as the sign of the net aligner slip in ``RES_GAIN``
 
-The detector of the interferer notch has no port or register, so its bin is
-taken from the model's notch trace of the same packet. The aligner moves are
-not visible per segment at any port, so they are read as the net slip.
+The interferer bin is read from ``RES_NBI`` of the RTL after DONE, where
+``NBI_STATE`` 2 or 3 shows that the notch took up a detected interferer. A
+detection whose notch was not yet enabled when the packet ended is not
+counted. The aligner moves are not visible per segment at any port, so they
+are read as the net slip.
 
 Unhit cover points
 ~~~~~~~~~~~~~~~~~~
@@ -621,8 +641,27 @@ induction step starts from any state that satisfies the assertions.
      - smtbmc, yices
      - k-induction, depth 4
      - proved, 1 s
+   * - ``csr_regs``
+     - ``cuwb_csr_regs``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 4 s
+   * - ``fe_align_wrap``
+     - ``cuwb_fe_align``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - proved, 1 s
+   * - ``fe_align_slip``
+     - ``cuwb_fe_align``
+     - smtbmc, yices
+     - k-induction, depth 4
+     - fails, see Chip index and net slip
 
-The times are wall-clock times of one run of ``make formal FORMAL_JOBS=1``.
+The times are wall-clock times of one run of ``make formal FORMAL_JOBS=1``,
+and those of ``csr_regs`` and ``fe_align_wrap`` of one run of each proof by
+name. A later run of ``make formal FORMAL_JOBS=2`` on a heavily loaded
+machine took 7 min 34 s and ended with 12 proved and ``fe_align_slip``
+failed.
 The time of ``seg_comb_sum`` is from a run with ``FORMAL_JOBS=2``. That
 proof is close to the 30-minute limit of a proof, so ``make formal`` leaves
 it out and it runs by name
@@ -794,6 +833,53 @@ idle flag as above. ``STATUS.BUSY`` is then low from the second cycle after
 the ``abort`` pulse, which is the third cycle after the command or event that
 caused it, and in the first cycle after reset. This is well within the 16
 cycles that the interface allows.
+
+System time and counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper ``cuwb_fv_csr_regs`` runs a reference system time from zero at
+reset, 128 per cycle and modulo 2^40, a reference ``SYSTIME_HI`` that takes
+bits 39:32 of that time in the setup cycle of every read of ``SYSTIME_LO``,
+and two reference counters. A counter is cleared by every completed write to
+its address without PSLVERR, whatever the strobes, and then counts its event
+of the same cycle unless it holds 65,535. The assertions are that
+``o_systime`` equals the reference time in every cycle after reset, and that
+a read of ``SYSTIME_LO``, ``SYSTIME_HI``, ``CNT_FALSE_DET`` or ``CNT_SFD_TO``
+returns the reference value of its setup cycle without PSLVERR. The APB4
+requester follows the protocol and is idle in reset. The event inputs, BUSY
+and every address are free, so CIR window reads and refused accesses are
+included.
+
+The wrap of the system time lies 2^33 cycles and the first change of
+``SYSTIME_HI`` 2^25 cycles after reset, and a counter saturates after 65,535
+events, so no base case reaches them. They are proved in the induction step,
+which starts from any state that satisfies the invariants tying the counters,
+the latch, the carry flag of the low time half and the APB completion state to
+the references. The checker ``cuwb_sva_csr_regs`` runs the same references in
+every top-level case, and also asserts that the time grows by 128 in every
+cycle.
+
+Chip index and net slip
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper ``cuwb_fv_fe_align`` keeps the index ``m`` of the last pair taken
+since ``arm`` (-1 before the first), the net whole-chip moves ``w`` and the net
+sample moves of the aligner. All inputs except the samples are free, so the drift
+rate can change sign at every multiplier result. Task ``wrap`` asserts that
+every valid output carries the chip index ``m - w`` modulo 2^24 and that the
+net slip moves by at most one sample per cycle, so it saturates and never
+wraps. Task ``slip`` asserts that ``o_slip`` equals ``2*w + e`` saturated to
+-128 to 127, as the front-end chapter defines it. The checker
+``cuwb_sva_fe_align`` runs the same three properties in every top-level case.
+
+``fe_align_slip`` fails. ``cuwb_fe_align`` counts the slip in an 8-bit
+saturating register, which leaves the net count once it saturates. After 128
+drops and one insert the register reads 126 where the definition gives 127.
+The induction step fails on this state. From reset it takes at least 256
+cycles of the largest drift rate and a second multiplier result of the
+opposite sign, beyond the depth of a base case. In a packet it needs a drift
+that reverses after the slip has saturated, which lies beyond the preamble
+limit of the interface specification. The model follows the definition.
 
 Port assertions
 ~~~~~~~~~~~~~~~

@@ -209,3 +209,23 @@ test-xinit:
 	[ $$known -eq 0 ] || echo "$$known listed in the known issues"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# System time through the wrap of SYSTIME_LO into SYSTIME_HI at 2^25 cycles,
+# outside CI, on a testbench of its own with every bound assertion.
+TB_SYSTIME := $(TB_BUILD)/systime
+
+.PHONY: test-systime
+
+test-systime:
+	@mkdir -p $(TB_SYSTIME)
+	cd $(TB_ROOT) && verilator --binary --timing --assert --x-assign unique --x-initial unique \
+	  -Wno-lint -Wno-style -Wno-SYMRSVDWORD --top-module cuwb_tb_systime -Mdir $(TB_SYSTIME)/obj -o Vcuwb_tb_systime \
+	  -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(TB_JOBS) --build-jobs $(TB_JOBS) \
+	  -f $(TB_RTL_F) $(filter dv/formal/%,$(TB_SRC)) dv/tb/cuwb_tb_systime.sv > $(TB_SYSTIME)/build.log 2>&1 \
+	  || { grep -E '^%(Error|Warning)' $(TB_SYSTIME)/build.log | head -20; exit 1; }
+	@start=$$(date +%s); \
+	$(TB_SYSTIME)/obj/Vcuwb_tb_systime +verilator+seed+1 +verilator+rand+reset+2 > $(TB_SYSTIME)/sim.log 2>&1 || true; \
+	echo "simulated in $$(( $$(date +%s) - start )) s"; \
+	grep -E '^(MISMATCH|%Error)' $(TB_SYSTIME)/sim.log | head -12 || true; \
+	grep '^RESULT' $(TB_SYSTIME)/sim.log || echo "RESULT FAIL systime: simulation ended without a result"; \
+	grep -q '^RESULT PASS' $(TB_SYSTIME)/sim.log
