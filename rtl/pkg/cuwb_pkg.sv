@@ -357,9 +357,9 @@ package cuwb_pkg;
   // widest value checked for range, the rotated term of the combiner
   localparam int FITS_W = ACC_W + COH_W + 2;
 
-  // The top bits are taken into a signed variable and compared with signed
+  // the top bits are taken into a signed variable and compared with signed
   // constants, because an unsized '1 makes the compare unsigned and the shift
-  // logical, and then no negative value fits.
+  // logical, and then no negative value fits
   function automatic logic fits_signed(input logic signed [FITS_W-1:0] value, input int width);
     logic signed [FITS_W-1:0] top;
     top = value >>> (width - 1);
