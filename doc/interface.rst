@@ -591,9 +591,11 @@ Limits
   ``STS_OFFSET`` is shorter than that distance, the SFD match comes after the
   command cycle of that boundary, and its loop command changes the NCO up to
   68 chips into segment 0 (about 1.7% of RMARKER positions).
-* The net slip ``o_evt.slip`` saturates at ±127 samples, which a 40 ppm
-  offset reaches about 3,000 symbols of 508 chips after confirmation. A
-  preamble must not run longer than that after confirmation.
+* The net slip in ``RES_GAIN`` saturates at -128 and 127 samples, which a
+  40 ppm offset reaches about 3,000 symbols of 508 chips after confirmation.
+  The slip is counted without saturation underneath, so a slip that returns
+  from beyond the limit reads its true value again. A preamble must not run
+  longer than that after confirmation.
 * Frequency result. ``RES_FREQ`` is the increment of the NCO in
   ``2^-24`` cycle per sample, so one LSB is 59.5 Hz and a carrier offset of
   ``x`` ppm on channel 9 (7,987.2 MHz) reads ``x * 134.2``. A positive value

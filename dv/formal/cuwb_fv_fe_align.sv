@@ -90,6 +90,7 @@ module cuwb_fv_fe_align
   // environment
   always_comb begin
     assume (!first_r || !i_rst_n);
+    assume (net_r < NET_W'(2 ** 22) && net_r > -NET_W'(2 ** 22));
   end
 
   // properties
@@ -114,6 +115,7 @@ module cuwb_fv_fe_align
       assert (dut.chip_r == pairs_r - CHIP_W'(wholes_r));
       assert (dut.tap_r != 2'sb10);
       assert (net_r == NET_W'(2 * wholes_r) + NET_W'(dut.tap_r));
+      assert (NET_W'(dut.net_r) == net_r);
     end
     if (!second_r) begin
       assert (dut.out_r.chip == chip_r);

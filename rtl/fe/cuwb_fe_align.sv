@@ -22,6 +22,11 @@ module cuwb_fe_align
   localparam int DRIFT_ACC_W = 24;
   localparam int STEP_COUNT_W = $clog2(RATIO_W + 1);
   localparam logic [DRIFT_ACC_W-1:0] ACC_START = DRIFT_ACC_W'(1) << (DRIFT_ACC_W - 1);
+  // A receive window of 2^32 chips slips under 2^19 samples at 40 ppm. The
+  // count saturates at its own range only to survive an endless search.
+  localparam int NET_W = 24;
+  localparam logic signed [NET_W-1:0] NET_MAX = {1'b0, {(NET_W - 1) {1'b1}}};
+  localparam logic signed [NET_W-1:0] NET_MIN = {1'b1, {(NET_W - 1) {1'b0}}};
   localparam logic signed [SLIP_W-1:0] SLIP_MAX = {1'b0, {(SLIP_W - 1) {1'b1}}};
   localparam logic signed [SLIP_W-1:0] SLIP_MIN = {1'b1, {(SLIP_W - 1) {1'b0}}};
 
@@ -90,7 +95,8 @@ module cuwb_fe_align
   logic [DRIFT_ACC_W-1:0] acc_r;
   logic signed [1:0] tap_r;
   logic [CHIP_W-1:0] chip_r;
-  logic signed [SLIP_W-1:0] slip_r;
+  logic signed [NET_W-1:0] net_r;
+  logic slip_fits;
   logic signed [DRIFT_ACC_W+1:0] acc_step;
   logic step;
   logic insert;
@@ -101,7 +107,7 @@ module cuwb_fe_align
   logic [CHIP_W-1:0] chip_nxt;
   logic [CHIP_W-1:0] chip_next;
   logic [CHIP_W-1:0] chip_skip;
-  logic signed [SLIP_W-1:0] slip_nxt;
+  logic signed [NET_W-1:0] net_nxt;
 
   // both chip increments are formed ahead so that the step only selects
   assign chip_next = chip_r + CHIP_W'(1);
@@ -115,7 +121,7 @@ module cuwb_fe_align
     acc_nxt  = acc_r;
     tap_nxt  = tap_r;
     chip_nxt = chip_r;
-    slip_nxt = slip_r;
+    net_nxt  = net_r;
     whole    = 1'b0;
     if (step) begin
       acc_nxt = acc_step[DRIFT_ACC_W-1:0];
@@ -123,14 +129,14 @@ module cuwb_fe_align
     if (insert) begin
       whole   = (tap_r == -2'sd1);
       tap_nxt = whole ? 2'sd0 : tap_r - 2'sd1;
-      if (slip_r != SLIP_MIN) begin
-        slip_nxt = slip_r - 1'b1;
+      if (net_r != NET_MIN) begin
+        net_nxt = net_r - 1'b1;
       end
     end else if (drop) begin
       whole   = (tap_r == 2'sd1);
       tap_nxt = whole ? 2'sd0 : tap_r + 2'sd1;
-      if (slip_r != SLIP_MAX) begin
-        slip_nxt = slip_r + 1'b1;
+      if (net_r != NET_MAX) begin
+        net_nxt = net_r + 1'b1;
       end
     end
     if (i_valid) begin
@@ -148,19 +154,19 @@ module cuwb_fe_align
       acc_r    <= ACC_START;
       tap_r    <= '0;
       chip_r   <= '1;
-      slip_r   <= '0;
+      net_r    <= '0;
     end else if (i_clear) begin
       enable_r <= 1'b0;
       acc_r    <= ACC_START;
       tap_r    <= '0;
       chip_r   <= '1;
-      slip_r   <= '0;
+      net_r    <= '0;
     end else begin
       enable_r <= enable_r || i_confirm;
       acc_r    <= acc_nxt;
       tap_r    <= tap_nxt;
       chip_r   <= chip_nxt;
-      slip_r   <= slip_nxt;
+      net_r    <= net_nxt;
     end
   end
 
@@ -243,7 +249,9 @@ module cuwb_fe_align
   end
 
   assign o_smp  = out_r;
-  assign o_slip = slip_r;
+  // net slip saturated for the result, the count itself never saturates
+  assign slip_fits = net_r[NET_W-1:SLIP_W-1] == '0 || net_r[NET_W-1:SLIP_W-1] == '1;
+  assign o_slip = slip_fits ? net_r[SLIP_W-1:0] : net_r[NET_W-1] ? SLIP_MIN : SLIP_MAX;
 
 `ifndef SYNTHESIS
   // checks
