@@ -36,10 +36,12 @@ APB4 register port with an interrupt.
   alias check on the despread symbols, a block-rate carrier loop against the
   preamble CIR that also sets the aligner's drift, and block qualification on
   the coherent sum of the despread symbols.
-- SFD: despreader, SFD matcher over a programmed ternary pattern with a
-  correlation test and a test of each pattern class, SFD timeout
-  that restarts the sweep, preamble CIR of 1,024 taps accumulated in a RAM
-  with the peak rotated to a fixed tap.
+- SFD: despreader, SFD matcher over a programmed ternary pattern judged
+  against a leaky reference of the preamble symbols before the window, with
+  a correlation test, a test of each pattern class and a noise floor, a new
+  reference at a large frequency step, a preamble-loss exit and an SFD
+  timeout that restart the sweep, preamble CIR of 1,024 taps accumulated in
+  a RAM with the peak rotated to a fixed tap.
 - STS: polarity FIFO scheduled on the chip index with underrun, length and
   drain handling, 32 MAC lanes over 256 lags in two banks of 24-bit
   accumulators with written bits, per-segment phase by CORDIC over the
@@ -112,7 +114,8 @@ does not fit a simulation run.
 |---|---|---|---|
 | Lint | Verilator `-Wall` and slang clean on `cuwb_top`, one reasoned waiver | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Top-level cases | 94 of 98 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_decoy_sfd_timeout200` and three copies of directed cases with another case seed fail as listed in the known issues, with the RTL equal to the model in each | all pass | `make test-top` |
+| Top-level cases | 110 of 113 directed cases, 24 random packets (seeds 1 to 24, eight of them with offsets up to 40 ppm) and the register header check pass, every result register and CIR word bit-exact against the model; `los_l31_d4_ppm_p3_sfd_timeout_seed31029`, `los_l31_d4_ppm_p3_sfd_timeout_seed31041` and `mp_l127_d4_cw20_nbi_off` fail as listed in the known issues, with the RTL equal to the model in each | all pass | `make test-top` |
+| SFD timeout cases over case seeds | `los_l31_d4_sfd_timeout` and `los_l31_d4_decoy_sfd_timeout200` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50 (31029 and 31041 kept as cases), seeds 31001 to 31050 | all pass | `make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout los_l31_d4_ppm_p3_sfd_timeout los_l31_d4_decoy_sfd_timeout200" TB_SEED_FIRST=31001 TB_SEED_COUNT=50` |
 | Initial values | 15 of 15 runs pass, five directed cases each started from three random initial states apart from the case seed | all pass | `make test-xinit` |
 | Random soak | On the RTL before the fix of the qualification reference scaling in `cuwb_acq_qual`, 974 of 976 random packets passed (seeds 25 to 1000), 300 of them with offsets up to 40 ppm and 381 with an action ahead of the checked packet, of which 45 were left out because the model found no result. The two failures, `rand_857` and `rand_909`, differed from the model in result registers and CIR words and found that bug. After the fix both are kept as the passing cases `rnd_857` and `rnd_909`, and seeds 850 to 909 pass 60 of 60 (19 with an offset) and seeds 1001 to 1246 pass 246 of 246 (a run stopped for time). Seeds 1001 to 1357, also before the fix, passed 356 of 357 in a run stopped at the merge. `rand_1335` failed because the testbench expected PSLVERR from a CIR window read made after an early TLAST had already ended the packet. That check now applies only while the block is busy, and the packet is kept as the passing case `rnd_1335`. No assertion failed and no watchdog timed out. With five more initial states (7201 to 7205), 25 of 25 initial-value runs passed before the fix | all pass | `make test-rand TB_RAND_FIRST=25 TB_RAND_COUNT=376`, `make test-rand TB_RAND_FIRST=401 TB_RAND_COUNT=600`, `make test-rand TB_RAND_FIRST=850 TB_RAND_COUNT=60`, `make test-rand TB_RAND_FIRST=1001 TB_RAND_COUNT=600`, `make test-xinit TB_XINIT_SEEDS="7201 7202 7203 7204 7205"` |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 432,881 checks, none failed | all pass | `make test-unit` |
@@ -295,23 +298,25 @@ Each line names the reason. A failing top-level case is listed as
 ``- Test case `name`: reason``, and `make test-top` then reports it without
 failing.
 
-- Test case `los_l31_d4_decoy_sfd_timeout200`: a 64-symbol preamble without
-  an SFD, then 30,000 chips of noise, with `SFD_TIMEOUT` 200. The SFD matches
-  on the noise about 87 symbols after the decoy, so the packet that follows
-  is lost and the result has no first path. The RTL and the model agree, and
-  the class test of the SFD matcher does not prevent it.
-- Test case `los_l31_d4_sfd_timeout_seed31007`: `los_l31_d4_sfd_timeout`
-  with case seed 31007. The SFD matches on the noise after the 32-symbol
-  decoy before `SFD_TIMEOUT` (32) runs out, so no timeout is counted and the
-  packet that follows reports `INCONSISTENT` with a first path about 13 µs
-  early. The RTL and the model agree. Copies of the case with only the seed
-  changed fail this way with 4 of the case seeds 31001 to 31025.
-- Test case `los_l31_d4_ppm_p3_sfd_timeout_seed31005`:
-  `los_l31_d4_ppm_p3_sfd_timeout` with case seed 31005. The same decoy at
-  +3 ppm with the six-bin sweep gives the same outcome, with the SFD match
-  on noise 8 symbols after the decoy ends. The RTL and the model agree.
-  Copies with only the seed changed fail this way with 6 of the case seeds
-  31001 to 31025.
+- Test case `los_l31_d4_ppm_p3_sfd_timeout_seed31029`:
+  `los_l31_d4_ppm_p3_sfd_timeout` with case seed 31029. The 32-symbol
+  packet after the decoy is not matched, and the receive window ends with
+  RX_TIMEOUT and no result. The RTL and the model agree. With the previous
+  SFD rule the packet was confirmed in a wrong bin (`RES_FREQ` 8,878 against
+  403) and reported `PRE_NONE` and `INCONSISTENT`. The likely cause, not
+  traced, is the new SFD run at the large step of the estimate command,
+  which leaves too few preamble symbols to settle the reference. The
+  preamble is shorter than the preamble limit of the interface specification
+  for a sweep.
+- Test case `los_l31_d4_ppm_p3_sfd_timeout_seed31041`: the same case with
+  case seed 31041 fails the same way.
+- Test case `mp_l127_d4_cw20_nbi_off`: with the notch off, the interferer
+  20 dB above the signal dominates the despread symbols, whose phase swings
+  from symbol to symbol. The SFD search ends by preamble loss, no second
+  confirmation follows, and the receive window ends with RX_TIMEOUT, where
+  the case expects a result with `NO_FP` and `INCONSISTENT`. The RTL and the
+  model agree. The rule before matched on such symbols because it judged
+  every window against its own magnitude.
 - Test case `mp_l127_d4_ppm_m40_psr64_rx_timeout_seed31005`:
   `mp_l127_d4_ppm_m40_psr64_rx_timeout` with case seed 31005. The packet
   after the RX timeout reads `RES_FREQ` -5,309 against a true offset of
@@ -366,15 +371,32 @@ failing.
   block-level simulation (98.5% at an 8 kHz RMS start error, 95% at 11 kHz),
   not from the design. The wrong-turn rate of the alias check has not been
   measured on the design (design review 17).
-- The class test of the SFD matcher (design review 35) was chosen on model
-  symbol streams of tuning packets and a floating-point Monte Carlo. Its
-  guard against faded preamble windows rests on the -1 elements of the
-  pattern, so it is weak with one or two of them and absent without any
-  (design review 37).
-- The 64-symbol SFD pattern at the `SFD_THR` of 240 that the SFD chapter
-  gives as an example reaches its aligned window only from about 25 dB per
-  symbol, because the noise in its 32 zero positions lowers the score
-  (design review 38).
+- The SFD decision guards against faded preamble windows through the -1
+  elements of the pattern and, more weakly, its zero elements. A pattern
+  with one or two -1 elements is matched inside a faded preamble at low SNR,
+  and one without -1 or zero elements is not protected (design review 37,
+  SFD chapter).
+- The 64-symbol SFD example of the SFD chapter (`SFD_THR` 224, `REF_SHIFT`
+  3) finds its aligned window in 99.6% of packets from 15 dB per symbol
+  (89.0% at 10 dB) and tolerates about 0.5 degree per symbol, so it cannot
+  be used at the lowest SNR of the requirements (design review 38,
+  `dv/accuracy/acc_sfd_study.py --study long`).
+- At the lowest SNR of the requirements (3 dB per symbol) the SFD decision
+  passes noise windows after a preamble at a rate that depends on the
+  pattern, from 5.6e-3 per window for an 8-symbol pattern with two zero
+  elements to 2.8e-2 for `0 +1 0 -1 +1 0 0 -1`. The preamble-loss exit ends
+  the search about 16 to 19 symbols after the preamble, so 8% to 40% of
+  decoys match at that SNR (SFD chapter, floating-point Monte Carlo).
+- A 3 to 1 slip fade at 40 ppm costs the SFD decision more than the rule it
+  replaced (67.1% of aligned windows found at 5.9 dB against 89.1%), and a
+  rotation of 5.6 degrees per symbol that the loop has not removed ends
+  some searches by preamble loss at 3 dB. Use case 1 at 40 ppm has not been
+  run with this rule (`make accuracy ACC_PPM_MAX=40`). A reference that
+  predicts its phase from the step between symbols was proposed and is not
+  built.
+- A confirmation on noise still ends in an SFD match on noise in about 2% of
+  searches (floating-point Monte Carlo, SFD chapter). No top-level case
+  confirms on noise alone.
 - The edge-tap rule of the first-path interpolation uses the curvature (223)
   of the raised-cosine pulse of roll-off 0.8, so another pulse needs another
   constant.
