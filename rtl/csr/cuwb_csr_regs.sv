@@ -505,6 +505,9 @@ module cuwb_csr_regs
   assign o_systime = {tick_hi_r, tick_lo_r, SUBCHIP_W'(0)};
 
 `ifndef SYNTHESIS
+  // a preamble loss is reported as a loss only
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pre_loss |-> !evt_set[EVT_SFD_TIMEOUT] && !sfd_to_only);
+
   // apb handshake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
 

@@ -164,6 +164,8 @@ module cuwb_sfd
   a_idle_until_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_IDLE && !i_ctrl.arm |=> state_r == ST_IDLE);
+  a_loss_is_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loss |-> timeout && !match);
 `endif
 
 endmodule
