@@ -239,13 +239,12 @@ on.
    make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout" TB_SEED_FIRST=31001 TB_SEED_COUNT=50
 
 The three SFD timeout cases and ``los_l31_d4_decoy_pre_loss`` ran with 50
-case seeds each on the SFD rule with the settled reference, its step floor
-and the clip (``make test-seeds TB_JOBS=2 TB_SEED_CASES="los_l31_d4_sfd_timeout
-los_l31_d4_ppm_p3_sfd_timeout los_l31_d4_decoy_sfd_timeout200
-los_l31_d4_decoy_pre_loss" TB_SEED_FIRST=31001 TB_SEED_COUNT=50``). No run
-differed from the model. Of the 150 runs with a counter step, the first
-search ended by preamble loss in 108 and by the SFD timeout in 30, and in 12
-the model found no result.
+case seeds each on the SFD rule of this revision (``make test-seeds TB_JOBS=2
+TB_SEED_CASES="los_l31_d4_sfd_timeout los_l31_d4_ppm_p3_sfd_timeout
+los_l31_d4_decoy_sfd_timeout200 los_l31_d4_decoy_pre_loss"
+TB_SEED_FIRST=31001 TB_SEED_COUNT=50``). No run differed from the model. Of
+the 150 runs with a counter step, the first search ended by preamble loss in
+118 and by the SFD timeout in 30, and in 2 the model found no result.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +257,8 @@ the model found no result.
      - 50 passed
      - none
    * - ``los_l31_d4_ppm_p3_sfd_timeout``
-     - 38 passed
-     - 31007, 31010, 31012, 31029, 31031, 31032, 31034, 31038, 31041, 31042, 31046 and 31050, kept as case files. The search on the packet after the decoy's timeout ends by preamble loss (7 seeds) or by the SFD timeout of 32 symbols (5 seeds) without a match, and the packet ends at the receive timeout. In seed 31007 the packet is confirmed with 4 preamble symbols left ahead of its SFD, fewer than the 8 kept symbols that the reference needs before a window may match.
+     - 48 passed
+     - 31029 and 31041, kept as case files. In the search on the packet after the decoy's timeout, the frequency step of the estimate starts a new run at symbol 12, and no window matches before the SFD timeout at symbol 32, so the packet ends at the receive timeout.
    * - ``los_l31_d4_decoy_sfd_timeout200``
      - 50 passed
      - none
@@ -267,13 +266,16 @@ the model found no result.
      - 50 passed
      - none
 
-An earlier run of the three SFD timeout cases on the first version of the
-rule, without the settling condition, the step floor, the run at a
-frequency step and the clip, passed 148 of 150. Seeds 31029 and 31041 of
+Two earlier versions of the rule ran the same seeds. The first, without the
+settled reference, the step floor, the new run and the clip, passed 148 of
+the 150 runs of the three SFD timeout cases. Seeds 31029 and 31041 of
 ``los_l31_d4_ppm_p3_sfd_timeout`` failed there because the packet was
 confirmed too late for a qualified pass or a settled frequency ahead of the
 SFD (``RES_FREQ`` 8,878 and 17,331 against 403), so it reported ``PRE_NONE``
-and ``INCONSISTENT`` and a first path 31.7 ns and 14.8 ns early.
+and ``INCONSISTENT`` and a first path 31.7 ns and 14.8 ns early. The second
+started a new run at a step of 1/64 turn per symbol, and 12 of the 50 seeds
+of that case then ended without a match. They are kept as case files and
+pass on this revision.
 
 Features at the top level
 -------------------------
