@@ -34,6 +34,8 @@ package cuwb_pkg;
   localparam int ACQ_LANES = 64;
   localparam int ACQ_STRONG = 8;
   localparam int BIN_COUNT_W = 4;
+  localparam int BLOCK_SYMBOLS = 8;
+  localparam int BLOCK_SYM_W = $clog2(BLOCK_SYMBOLS);
 
   // sfd and preamble cir
   localparam int SYMV_W = 17;
@@ -360,6 +362,18 @@ package cuwb_pkg;
 
   function automatic logic signed [1:0] tern_value(input tern_t t);
     tern_value = (t == TERN_PLUS) ? 2'sd1 : (t == TERN_MINUS) ? -2'sd1 : 2'sd0;
+  endfunction
+
+  // widest value checked for range, the rotated term of the combiner
+  localparam int FITS_W = ACC_W + COH_W + 2;
+
+  // the top bits are taken into a signed variable and compared with signed
+  // constants, because an unsized '1 makes the compare unsigned and the shift
+  // logical, and then no negative value fits
+  function automatic logic fits_signed(input logic signed [FITS_W-1:0] value, input int width);
+    logic signed [FITS_W-1:0] top;
+    top = value >>> (width - 1);
+    return top == 0 || top == -1;
   endfunction
 
 endpackage
