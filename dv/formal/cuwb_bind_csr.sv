@@ -19,5 +19,6 @@ bind cuwb_csr_regs cuwb_sva_csr_regs u_sva_regs (
     .i_pslverr    (o_pslverr),
     .i_false_det  (i_false_det),
     .i_sfd_timeout(i_sfd_timeout),
+    .i_pre_loss   (i_pre_loss),
     .i_systime    (o_systime)
 );

@@ -13,7 +13,8 @@ module cuwb_fv_csr_regs
     input logic              i_busy,
     input logic       [ 2:0] i_phase,
     input logic              i_false_det,
-    input logic              i_sfd_timeout
+    input logic              i_sfd_timeout,
+    input logic              i_pre_loss
 );
 
   localparam logic [TS_W-1:0] TIME_STEP = TS_W'(128);
@@ -56,6 +57,7 @@ module cuwb_fv_csr_regs
       .i_evt_set     ('0),
       .i_false_det   (i_false_det),
       .i_sfd_timeout (i_sfd_timeout),
+      .i_pre_loss    (i_pre_loss),
       .i_res         ('0),
       .o_cir_rd      (cir_rd),
       .i_pre_cir_data('0),
@@ -97,6 +99,8 @@ module cuwb_fv_csr_regs
   logic [CNT_W-1:0] false_det_nxt;
   logic [CNT_W-1:0] sfd_to_r;
   logic [CNT_W-1:0] sfd_to_nxt;
+  logic [CNT_W-1:0] pre_loss_r;
+  logic [CNT_W-1:0] pre_loss_nxt;
   logic written;
   word_t expect_r;
   logic checked_r;
@@ -109,8 +113,12 @@ module cuwb_fv_csr_regs
       false_det_nxt = false_det_nxt + 1'b1;
     end
     sfd_to_nxt = written && addr_r == ADDR_CNT_SFD_TO ? '0 : sfd_to_r;
-    if (i_sfd_timeout && sfd_to_nxt != CNT_FULL) begin
+    if (i_sfd_timeout && !i_pre_loss && sfd_to_nxt != CNT_FULL) begin
       sfd_to_nxt = sfd_to_nxt + 1'b1;
+    end
+    pre_loss_nxt = written && addr_r == ADDR_CNT_PRE_LOSS ? '0 : pre_loss_r;
+    if (i_sfd_timeout && i_pre_loss && pre_loss_nxt != CNT_FULL) begin
+      pre_loss_nxt = pre_loss_nxt + 1'b1;
     end
   end
 
@@ -120,10 +128,12 @@ module cuwb_fv_csr_regs
       hi_r        <= '0;
       false_det_r <= '0;
       sfd_to_r    <= '0;
+      pre_loss_r  <= '0;
     end else begin
       time_r      <= time_r + TIME_STEP;
       false_det_r <= false_det_nxt;
       sfd_to_r    <= sfd_to_nxt;
+      pre_loss_r  <= pre_loss_nxt;
       if (setup && !i_pwrite && i_paddr[APB_ADDR_W-1:2] == ADDR_SYSTIME_LO[APB_ADDR_W-1:2]) begin
         hi_r <= time_r[TS_W-1:32];
       end
@@ -139,6 +149,7 @@ module cuwb_fv_csr_regs
         ADDR_SYSTIME_HI:    expect_r <= word_t'(hi_r);
         ADDR_CNT_FALSE_DET: expect_r <= word_t'(false_det_r);
         ADDR_CNT_SFD_TO:    expect_r <= word_t'(sfd_to_r);
+        ADDR_CNT_PRE_LOSS:  expect_r <= word_t'(pre_loss_r);
         default:            checked_r <= 1'b0;
       endcase
     end
@@ -169,6 +180,7 @@ module cuwb_fv_csr_regs
       assert (dut.systime_hi_r == hi_r);
       assert (dut.cnt_false_det_r == false_det_r);
       assert (dut.cnt_sfd_to_r == sfd_to_r);
+      assert (dut.cnt_pre_loss_r == pre_loss_r);
       assert (!dut.pready_r || hold_r);
       assert (!dut.write_r || hold_r);
       assert (dut.wait_r == '0 || hold_r);

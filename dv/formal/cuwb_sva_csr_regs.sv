@@ -12,6 +12,7 @@ module cuwb_sva_csr_regs
     input logic                  i_pslverr,
     input logic                  i_false_det,
     input logic                  i_sfd_timeout,
+    input logic                  i_pre_loss,
     input logic [      TS_W-1:0] i_systime
 );
 
@@ -24,6 +25,7 @@ module cuwb_sva_csr_regs
   localparam addr_t ADDR_SYSTIME_HI = 12'h01C;
   localparam addr_t ADDR_CNT_FALSE_DET = 12'h020;
   localparam addr_t ADDR_CNT_SFD_TO = 12'h024;
+  localparam addr_t ADDR_CNT_PRE_LOSS = 12'h028;
   localparam logic [TS_W-1:0] TIME_STEP = TS_W'(128);
   localparam logic [CNT_W-1:0] CNT_FULL = '1;
 
@@ -37,6 +39,8 @@ module cuwb_sva_csr_regs
   logic [CNT_W-1:0] sfd_to_r;
   logic [CNT_W-1:0] false_det_nxt;
   logic [CNT_W-1:0] sfd_to_nxt;
+  logic [CNT_W-1:0] pre_loss_r;
+  logic [CNT_W-1:0] pre_loss_nxt;
   addr_t addr_r;
   logic write_r;
   logic checked_r;
@@ -53,8 +57,12 @@ module cuwb_sva_csr_regs
       false_det_nxt = false_det_nxt + 1'b1;
     end
     sfd_to_nxt = written && addr_r == ADDR_CNT_SFD_TO ? '0 : sfd_to_r;
-    if (i_sfd_timeout && sfd_to_nxt != CNT_FULL) begin
+    if (i_sfd_timeout && !i_pre_loss && sfd_to_nxt != CNT_FULL) begin
       sfd_to_nxt = sfd_to_nxt + 1'b1;
+    end
+    pre_loss_nxt = written && addr_r == ADDR_CNT_PRE_LOSS ? '0 : pre_loss_r;
+    if (i_sfd_timeout && i_pre_loss && pre_loss_nxt != CNT_FULL) begin
+      pre_loss_nxt = pre_loss_nxt + 1'b1;
     end
   end
 
@@ -65,12 +73,14 @@ module cuwb_sva_csr_regs
       hi_r        <= '0;
       false_det_r <= '0;
       sfd_to_r    <= '0;
+      pre_loss_r  <= '0;
       checked_r   <= 1'b0;
     end else begin
       running_r   <= 1'b1;
       time_r      <= time_r + TIME_STEP;
       false_det_r <= false_det_nxt;
       sfd_to_r    <= sfd_to_nxt;
+      pre_loss_r  <= pre_loss_nxt;
       if (setup && !i_pwrite && {i_paddr[APB_ADDR_W-1:2], 2'b00} == ADDR_SYSTIME_LO) begin
         hi_r <= time_r[TS_W-1:32];
       end
@@ -83,6 +93,7 @@ module cuwb_sva_csr_regs
           ADDR_SYSTIME_HI:    expect_r <= word_t'(hi_r);
           ADDR_CNT_FALSE_DET: expect_r <= word_t'(false_det_r);
           ADDR_CNT_SFD_TO:    expect_r <= word_t'(sfd_to_r);
+          ADDR_CNT_PRE_LOSS:  expect_r <= word_t'(pre_loss_r);
           default:            checked_r <= 1'b0;
         endcase
       end
