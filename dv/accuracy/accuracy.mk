@@ -37,3 +37,16 @@ accuracy: $(ACC_DEPS)
 accuracy-ci: $(ACC_DEPS)
 	@mkdir -p $(ACC_BUILD)/ci-work
 	cd $(ACC_BUILD)/ci-work && $(ACC_RUN) --suite ci --jobs $(ACC_CI_JOBS) --out $(abspath $(ACC_BUILD))/ci
+
+# block-level floating-point model of acquisition under offset, for the
+# current design and the candidate one of the study in doc/accuracy.rst
+ACC_CHAIN_COUNT ?= 1000
+ACC_CHAIN_SEED ?= 960000
+ACC_CHAIN_DESIGNS ?= current proposed
+
+.PHONY: accuracy-chain
+
+accuracy-chain:
+	@mkdir -p $(ACC_BUILD)
+	$(foreach design,$(ACC_CHAIN_DESIGNS),$(ACC_PYTHON) $(ACC_ROOT)/dv/accuracy/acc_chain.py --design $(design) \
+	  --seed $(ACC_CHAIN_SEED) --count $(ACC_CHAIN_COUNT) --jobs 2 --verbose | tee $(ACC_BUILD)/chain-$(design).txt &&) true
