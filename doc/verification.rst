@@ -239,7 +239,9 @@ on.
    make test-seeds TB_SEED_CASES="los_l31_d4_sfd_timeout" TB_SEED_FIRST=31001 TB_SEED_COUNT=50
 
 The three SFD timeout cases and ``los_l31_d4_decoy_pre_loss`` ran with 50
-case seeds each on the SFD rule of this revision (``make test-seeds TB_JOBS=2
+case seeds each on the SFD rule with the new run at 1/32 turn per symbol,
+before the merge of the shared angle CORDIC and conjugate-product modules
+(``make test-seeds TB_JOBS=2
 TB_SEED_CASES="los_l31_d4_sfd_timeout los_l31_d4_ppm_p3_sfd_timeout
 los_l31_d4_decoy_sfd_timeout200 los_l31_d4_decoy_pre_loss"
 TB_SEED_FIRST=31001 TB_SEED_COUNT=50``). No run differed from the model. Of
@@ -275,7 +277,7 @@ SFD (``RES_FREQ`` 8,878 and 17,331 against 403), so it reported ``PRE_NONE``
 and ``INCONSISTENT`` and a first path 31.7 ns and 14.8 ns early. The second
 started a new run at a step of 1/64 turn per symbol, and 12 of the 50 seeds
 of that case then ended without a match. They are kept as case files and
-pass on this revision.
+passed in the later run.
 
 Features at the top level
 -------------------------
