@@ -1,0 +1,240 @@
+Known issues
+============
+
+This chapter gives the detail behind each entry of the known-issues list of
+the README. An entry stays until its case passes, its target is met or its
+feature is built.
+
+Failing top-level cases
+-----------------------
+
+``los_l31_d4_ppm_p3_sfd_timeout_seed31029`` is
+``los_l31_d4_ppm_p3_sfd_timeout`` with case seed 31029. The frequency step
+of the estimate command starts a new SFD run at symbol 12 of the search on
+the 32-symbol packet that follows the decoy, and no window matches before
+the SFD timeout at symbol 32, so the packet ends at RX_TIMEOUT without a
+result. The RTL and the model agree. With the SFD rule before the present
+one the packet was confirmed in a wrong bin (``RES_FREQ`` 8,878 against 403)
+and reported ``PRE_NONE`` and ``INCONSISTENT``. The preamble is shorter than
+the preamble limit of the interface specification for a sweep.
+``los_l31_d4_ppm_p3_sfd_timeout_seed31041`` fails the same way. These are
+the only 2 of the 50 case seeds 31001 to 31050 of that case that fail.
+
+``mp_l127_d4_cw20_nbi_off`` passed with the SFD rule before the present one
+and fails now. With the notch off, the interferer 20 dB above the signal
+dominates the despread symbols, whose phase swings from symbol to symbol. At
+symbol 51 the correlation and class tests pass, but the step floor blocks
+the match (``mag(R)`` 11,792 against ``T`` 13,933), the search ends by
+preamble loss, no second confirmation follows, and the receive window ends
+with RX_TIMEOUT where the case expects a result with ``NO_FP`` and
+``INCONSISTENT``. The RTL and the model agree. The earlier rule matched on
+such symbols because it judged every window against its own magnitude.
+Neither outcome reports a range.
+
+Acquisition and tracking under offset
+-------------------------------------
+
+Use case 1 at up to 40 ppm misses its target after two attempts: 1,140 of
+1,277 packets within 0.3 ns (89.27%, model engine, a stopped partial count
+that cannot reach 95% at 2,000), measured before the present SFD decision. Of the 137 misses, 84 lie between 0.3 and 1
+ns, 6 lie further off and 47 end without a first path or a result. Those
+follow an SFD match on a wrong symbol or end with no match at all, which the
+carrier loop item below and the SFD matcher items explain. Only 30 offset
+packets have run through the RTL engine, all bit-exact with the model.
+
+Use case 3 at up to 40 ppm has a partial count of about half of 2,000
+packets of each kind, measured before the present SFD decision (96.14% with the interferer, 95.05%
+with saturation bursts), with no verdict. Saturation sits on the target, so
+the full count could fall on either side. The largest miss classes are
+packets without a result (11 and 18) and ``NO_FP`` after an SFD match on a
+wrong symbol (13 and 10). The notch figure is limited by the floor of the
+measurement rather than by the notch.
+
+Acquisition at 40 ppm and the lowest SNR of the requirements confirms within
+the 408-symbol preamble of the half-turn search in about 97.6% of packets
+(93.4% with the offset in the last bin), from a Monte Carlo of the rules.
+The first-visit aim of 97% is not reached (92.7%), and a packet missed in
+its first sweep is lost (design review 16). The accuracy runs use the one-turn
+search with 328 symbols, which did better on tuning channels.
+
+The carrier loop does not pull in a residual above about 1/8 turn per block
+left by the frequency estimate (about 5% of packets at the lowest SNR),
+because only phase-qualified blocks update it. The despread symbols then
+keep turning, and the SFD matches early or not at all. A frequency detector
+between adjacent blocks is studied below and not built.
+
+The carrier loop's last command can act up to 68 chips into segment 0 when
+the RMARKER falls within 68 chips before a block boundary and ``STS_OFFSET``
+is shorter than that (design review 21).
+
+The loop's residual below 990 Hz after sixteen updates comes from a
+block-level simulation (98.5% at an 8 kHz RMS start error, 95% at 11 kHz), not
+from the design. The wrong-turn rate of the alias check has not been
+measured on the design (design review 17).
+
+``make accuracy-chain`` runs a block-level floating-point model of the chain
+at 40 ppm that sorts the misses of the current design by cause (section
+Acquisition under offset of the accuracy runs document). It also evaluates a
+candidate design with a frequency detector between consecutive block CIRs
+and a linearly interpolating aligner, which put 96.3% of 1,000 packets
+within 0.3 ns against 92.1% for the current design, in a model about 1.6
+points optimistic. An independent review of the candidate found that its
+aligner drops the RMARKER fraction from the timestamp, that a 64-symbol
+preamble never reaches frequency lock with the detector enabled at reset,
+and that its miss budget does not yet add up to well under 5%. The candidate
+is not built.
+
+With the ``-40 ppm`` receive-timeout case and case seed 31005
+(``mp_l127_d4_ppm_m40_psr64_rx_timeout_seed31005``) the packet after the RX
+timeout read ``RES_FREQ`` -5,309 against a true offset of -5,368.7 (60 LSB
+off, limit 16) before the present SFD decision. The case passes now, but the
+frequency result of that case has not been checked over other case seeds.
+
+SFD decision
+------------
+
+A preamble whose only qualified blocks hold SFD symbols gives no preamble
+first path. Such a packet reports ``PRE_NONE``, its STS window is placed by
+the peak tap, and a multipath packet can then report ``INCONSISTENT``, as
+``mp_l31_d4_abort_done`` (32-symbol preamble) does and expects. The
+reference block of the qualification can itself hold SFD symbols.
+
+With an SFD shorter than 6 symbols and a code of 64 or more elements, the
+pass of the block just before the SFD can complete after the match and is
+not used (design review 33), about 15% of SFD positions at length 127 and
+spread 4. ``mp_l127_d1_tern_i9_sfd4_fallback`` shows the fallback to the
+block before, and ``mp_l127_d1_tern_i9_sfd4_pre_none`` and
+``mp_l127_d4_tern_i9_sfd5_pre_none`` show ``PRE_NONE`` and ``INCONSISTENT``
+when that late block was the only one.
+
+The SFD decision guards against faded preamble windows through the -1
+elements of the pattern and, more weakly, its zero elements. A pattern with
+one or two -1 elements is matched inside a faded preamble at low SNR, and
+one without -1 or zero elements is not protected (design review 37, SFD
+chapter).
+
+The 64-symbol SFD example of the SFD chapter (``SFD_THR`` 224, ``REF_SHIFT``
+3) finds its aligned window in 99.6% of packets from 15 dB per symbol (89.0%
+at 10 dB) and tolerates about 0.5 degree per symbol, so it cannot be used at
+the lowest SNR of the requirements (design review 38,
+``dv/accuracy/acc_sfd_study.py --study long``).
+
+At the lowest SNR of the requirements (3 dB per symbol) the SFD decision
+passes noise windows after a preamble at a rate that depends on the pattern,
+from 5.6e-3 per window for an 8-symbol pattern with two zero elements to
+2.8e-2 for ``0 +1 0 -1 +1 0 0 -1``. The preamble-loss exit ends the search
+about 16 to 19 symbols after the preamble, so 8% to 40% of decoys match at
+that SNR (SFD chapter, floating-point Monte Carlo).
+
+A 3 to 1 slip fade at 40 ppm costs the SFD decision more than the rule it
+replaced (67.1% of aligned windows found at 5.9 dB against 89.1%), and a
+rotation of 5.6 degrees per symbol that the loop has not removed ends some
+searches by preamble loss at 3 dB. Use case 1 at 40 ppm has not been run
+with this rule (``make accuracy ACC_PPM_MAX=40``). A reference that predicts
+its phase from the step between symbols was proposed and is not built.
+
+A confirmation on noise still ends in an SFD match on noise in about 2% of
+searches (floating-point Monte Carlo, SFD chapter). No top-level case
+confirms on noise alone.
+
+Verification
+------------
+
+Most directed top-level cases use ±1 m-sequence codes. Four use ternary
+codes of the standard (length 31 index 3, length 127 index 9), which were
+copied from public implementations that agree with each other rather than
+read from the standard's table. The built ternary codes of lengths 52, 91
+and 124 reach the block only in the random packets.
+
+A random packet is drawn by the ``z3`` solver that Verilator calls, so
+another solver version can draw another packet from the same seed. A failing
+seed is therefore kept as a directed case file.
+
+The overflow proof of the ``cuwb_seg_comb`` sums (``seg_comb_sum`` in
+``dv/formal/``) passed once in 1,722 s, close to the 30-minute limit of a
+proof, so ``make formal`` leaves it out and it runs by name. It assumes that
+the CORDIC derotation factor stays within ±32,778 per part, which is
+asserted in simulation only.
+
+The polarity-order proof of ``cuwb_sts_feed`` covers segments of 1 to 3
+units of 512 chips and one to four segments, to keep the induction small.
+Longer segments are checked in simulation only.
+
+The return-to-idle proof of ``cuwb_fp`` assumes that no CIR pass starts
+after an abort. ``cuwb_sfd`` is proved to meet this, and ``cuwb_seg_comb``
+is checked only in simulation.
+
+The AXI4-Stream hold assertion at the end of ``cuwb_top`` is checked only
+while the polarity feed runs a packet, because the testbench resets the key
+unit between packets and the block cannot see that reset.
+
+Two mutation rows are waived (m13, m14). Both change a reset value that the
+polarity feed overwrites before its first read, so they are equivalent, but
+a whole-unit ``eqy`` proof did not finish in the time given to it.
+
+``scripts/mutants.py`` now draws with simpler rules than the ones that drew
+the 30 rows of ``dv/mutants.csv``, so a new draw from the same seed does not
+reproduce those rows. Later draws only add rows.
+
+The acquisition unit testbench does not catch mutant m08 (the snapshot of
+the qualification sum taken in every cycle but the pass start), so its row
+runs the top-level case ``los_l31_d4_seg1``, which does.
+
+The 40-bit system time has no top-level run through its wrap (2^33 cycles,
+several days of simulation). The wrap, the ``SYSTIME_HI`` latch, the
+saturation of ``CNT_FALSE_DET``, ``CNT_SFD_TO`` and ``CNT_PRE_LOSS``, the
+net slip and the wrap of the chip index at 2^24 are proved on their units by
+``make formal`` and checked by the same properties as assertions in every
+top-level case. ``make test-systime`` runs the block through the first
+change of ``SYSTIME_HI`` (2^25 cycles, 86 minutes).
+
+The random packets never change the ``SFD_LOSS`` fields, and the cover
+points do not sample the ``PRE_LOSS`` event.
+
+@@M11@@
+
+@@CI@@
+
+Implementation
+--------------
+
+Three adds exceed the pipelining rule of one 24-bit add per stage: the DC
+accumulator in ``cuwb_fe`` (25 bits), the preamble CIR read-modify-write add
+(26 bits) and the sample-index adds of ``cuwb_sfd`` (25 bits). The peak
+search of ``cuwb_acq_peak`` compares 39-bit powers in one stage, and
+``cuwb_fp`` compares nine kept block ends of 26 bits with the RMARKER in one
+stage at the SFD match.
+
+@@PNR@@
+
+The layout pieces of ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` leave
+out the wires between pieces and the cells of each unit's own module, so no
+layout shows one of these units meeting timing whole. The whole-block
+synthesis times the paths between units and pieces only before placement.
+
+The synthesis figures of the implementation chapter come from a revision
+before the present SFD decision, the registered result inputs of
+``cuwb_csr``, the registered write port of the STS delay line and the shared
+angle CORDIC, so they have not been measured on the RTL of this revision.
+
+``make gls-top`` runs one case, ``los_l31_d4_seg1`` with seed 1, and one
+fault has been planted at gate level: the D input of bit 3 of the first-path
+power register of ``cuwb_csr`` inverted in a copy of the netlist. That flop
+then toggles instead of holding. Every APB transfer takes two cycles, so the
+flop was read in the same phase in this case and in six other directed cases
+(run on the ``cuwb_csr`` unit netlist with the RTL of the other units), and
+none of them caught it. The testbench now reads the result block a second
+time after one idle cycle, and with the fault ``make gls-top`` fails on
+register 0x110.
+
+With ``GLS_UNITS=1`` the gate-level targets have not run on all eight unit
+netlists of this revision, because the synthesis of ``cuwb_acq`` alone was
+stopped to free memory for the layouts. Only the whole-block netlist has run
+through both targets.
+
+Icarus gives a wrong ``$isunknown`` on a concatenation, so the gate-level
+testbenches test for X with a reduction XOR.
+
+Release 1.0 is not declared. ``make pnr`` does not pass for every unit and
+piece, use case 1 at 40 ppm misses its target, the carrier tracking redesign
+is not built, and three top-level cases fail.
