@@ -155,14 +155,26 @@ A reset row is killed only by a stimulus in which the register holds another
 value when the reset or flush should clear it. The testbench starts every flop
 at a value drawn from the case seed, so a single packet after reset shows such
 a bug only by chance. Row m11 keeps the imaginary part of the SFD reference
-at a flush, and its case ``los_l31_d4_sfd_timeout_weak_ref`` therefore holds
-two searches in one packet. The first search, on a decoy preamble, ends
-without a match and leaves a reference behind. The second builds its
-reference from the preamble of the packet at an ADC level of 2 LSB, and the
-kept imaginary part changes its outcome against the model. The row was moved
-from the running total of the earlier matcher, which the reference
-replaced, and ``make mutants MUT_IDS="m10 m11" MUT_UNITS=sfd`` kills both
-rows of the unit on the current matcher.
+at a flush, and its case ``los_l31_d4_decoy_noise_search`` gives that part a
+defined value first. A decoy preamble of 88 symbols is confirmed, and its
+search settles the reference and ends at the ``SFD_TIMEOUT`` of 44 symbols
+while the decoy is still on air. The next confirmation falls on the last
+blocks of the decoy, so the second search builds its reference from the noise
+that follows. The product ends that search at the timeout. The mutant starts
+it from the imaginary part of the decoy's reference, which still dominates
+after the settling symbols, so most noise symbols fall below the loss level
+and the search ends by preamble loss. ``CNT_SFD_TO`` and ``CNT_PRE_LOSS``
+then differ from the model. The packet follows 9,000 chips after the decoy
+at an ADC level of 2 LSB, and the product matches its SFD.
+
+The mutant built by ``make mutants MUT_IDS=m11 MUT_UNITS=sfd`` fails this
+case with every flop started at zero (``+verilator+rand+reset+0``) and with
+``+verilator+rand+reset+2`` at the start seeds 7001 to 7008, and the product
+passes the same nine runs. The earlier cases
+``los_l31_d4_sfd_timeout_weak_ref`` and ``los_l31_d4_abort_weak_ref`` stay in
+the suite, but they fail on the mutant only from a random start value. The
+row was moved from the running total of the earlier matcher, which the
+reference replaced.
 
 Drawing rows
 ------------

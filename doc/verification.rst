@@ -337,7 +337,7 @@ run through the same testbench.
      - ``sfd4`` and ``sfd64`` cases, random packets (``SFD_THR`` drawn)
      - model, truth
    * - SFD timeout after a false detection, ``CNT_SFD_TO``
-     - ``los_l31_d4_sfd_timeout``, ``los_l31_d4_ppm_p3_sfd_timeout`` (both with a counter write in the timeout cycle), ``los_l31_d4_sfd_timeout_weak_ref``
+     - ``los_l31_d4_sfd_timeout``, ``los_l31_d4_ppm_p3_sfd_timeout`` (both with a counter write in the timeout cycle), ``los_l31_d4_sfd_timeout_weak_ref``, ``los_l31_d4_decoy_noise_search`` (a second search on noise)
      - model, SFD_TIMEOUT event
    * - Preamble loss, ``CNT_PRE_LOSS``, PRE_LOSS event
      - ``los_l31_d4_decoy_pre_loss`` (counter write in the loss cycle), ``los_l31_d4_decoy_sfd_timeout200``, ``los_l31_d4_sfd_timeout_seed31007``
