@@ -34,6 +34,14 @@ Neither outcome reports a range.
 Acquisition and tracking under offset
 -------------------------------------
 
+Use case 1 at zero offset gives 1,899 of 2,000 packets within 0.3 ns
+(94.95%, model engine, seeds 100000 to 101999), one packet short of the
+target. With the SFD matcher before the present decision the same seeds gave
+1,907 (95.35%). The present decision ends 9 packets without a result against
+3 before, and their cause, a preamble loss, the step floor or a timeout, has
+not been traced. The reset values of ``SFD_LOSS`` were chosen on the
+floating-point study of the SFD chapter and not on the ranging population.
+
 Use case 1 at up to 40 ppm misses its target after two attempts: 1,140 of
 1,277 packets within 0.3 ns (89.27%, model engine, a stopped partial count
 that cannot reach 95% at 2,000), measured before the present SFD decision. Of the 137 misses, 84 lie between 0.3 and 1
