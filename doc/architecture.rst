@@ -332,18 +332,29 @@ counted with the module that instantiates them.
      - ``COUNT`` 18, ``W`` 54, ``STAGES`` 2
      - 3,738
      - carry-save tree of the power squares
+   * - ``cuwb_seg_comb_pp_piece``
+     - the eight ``u_dp.u_pp_*``
+     - none
+     - 32,522 in the blocks
+     - partial-product blocks, in a wrapper for layout only
 
 The front-end pieces hold all of ``cuwb_fe`` but 411 cells, which are the
 input window, the AGC hold and the table delay line of ``cuwb_fe_nbi``.
 
-The combiner pieces hold 37,524 of the 89,411 cells of ``cuwb_seg_comb``.
+The eight partial-product blocks (``cuwb_seg_comb_pp``) are combinational
+and have no clock port. In the datapath each one has a whole cycle, from a
+register or the bank read data to the term registers, while the port delays
+of the constraints would leave it about a third of that. They are therefore
+laid out together in ``cuwb_seg_comb_pp_piece`` (``syn/``), a wrapper that
+exists only for layout. It connects the blocks as the datapath does and
+registers their operands and their terms, so that each block has its whole
+cycle. Each registered term is then folded to one parity bit, to keep the
+port count placeable, so the row also counts the wrapper's flops and parity
+trees.
+
+The combiner pieces hold 70,046 of the 89,411 cells of ``cuwb_seg_comb``.
 No piece holds the following:
 
-* the eight partial-product blocks (``cuwb_seg_comb_pp``, 32,522 cells).
-  They are combinational and have no clock port. In the datapath each one
-  has a whole cycle, from a register or the bank read data to the term
-  registers, while the port delays of the constraints would leave it about
-  a third of that.
 * the other three carry-save trees (``u_csa_re``, ``u_csa_im`` and
   ``u_csa_nc``, 6,108 cells), because the configuration gives one set of
   parameters per module name.
@@ -352,3 +363,78 @@ No piece holds the following:
   and accumulators.
 * the cells of ``cuwb_seg_comb`` itself (1,558) and its CIR RAM wrapper
   (243 cells and four register-file macros).
+
+Layout runs
+-----------
+
+``make pnr PNR_UNITS=<unit or piece>`` runs the stock flow on one unit or
+piece, and ``make pnr-report`` times every routed row again at both corners,
+with extracted parasitics and propagated clock trees, against
+``syn/constraint.sdc`` itself. The constraints that the flow writes after
+clock-tree synthesis are not used, because that stage of this OpenROAD marks
+the virtual port clock as propagated and drops its latency. For the same
+reason the constraints carry the port clock latency (60 ps early, 140 ps
+late) inside the port delays instead of as latency of the virtual clock, so
+the flow repairs hold against the same port timing as the check. The
+minimum input delay of 32 ps is the smallest clock-to-output delay of the
+fastest flop in the fast-corner library, and with the early latency it puts
+the launching flop of a neighbouring unit at 92 ps after the clock edge. A row fails when
+its check was not timed against ``syn/constraint.sdc``, when a figure is
+missing, or when any slack is negative, any net is unrouted or any DRC
+violation is left.
+
+At the slow corner the clock tree of a unit is about twice the early port
+latency, so every input bit that a flop captures directly takes a chain of
+hold buffers. Hold repair in clock-tree synthesis and global routing may
+therefore insert buffers up to half the instance count
+(``syn/hold_buffers.tcl``), instead of the default fifth.
+
+``make pnr`` records the revision it started from, marked dirty when
+``rtl/`` or ``syn/`` differed from it. The rows below are printed by
+``make pnr-report``, each on the revision named in its row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Area (um2)
+     - Util
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted nets
+     - Revision
+   * - ``cuwb_fe_delay``
+     - 997
+     - 281
+     - 0.22
+     - 644.2
+     - 25.5
+     - 996.5
+     - 1.2
+     - 0
+     - 0
+     - 536f4c5
+   * - ``cuwb_csr``
+     - 12,113
+     - 1,981
+     - 0.46
+     - 259.5
+     - 25.9
+     - 506.2
+     - 23.0
+     - 0
+     - 0
+     - d06e85e
+
+Both rows route clean and meet setup and hold at both corners. In
+``cuwb_fe_delay`` hold repair inserted 654 buffers in clock-tree synthesis and
+135 after global routing, and its worst hold endpoints were the new write
+register and the write-data pins of the macros. In ``cuwb_csr`` it inserted
+1,982 buffers in clock-tree synthesis, and its worst hold endpoints were the
+new result input registers. The rows of earlier revisions were timed against
+the constraints that the flow writes and have not been timed again this way,
+because their runs are gone.
