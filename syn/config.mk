@@ -23,6 +23,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PRE_CTS_TCL = $(SYN_SRC)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_SRC)/syn/hold_buffers.tcl
+# hold is repaired with a margin, because the parasitics of the routed design
+# can take a path repaired to zero slack a picosecond below it
+export HOLD_SLACK_MARGIN = 10
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
