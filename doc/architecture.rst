@@ -429,8 +429,19 @@ therefore insert buffers up to half the instance count
      - 0
      - 0
      - d06e85e
+   * - ``cuwb_fe_blank_dc``
+     - 2,374
+     - 304
+     - 0.42
+     - 722.9
+     - 20.9
+     - 1,102.2
+     - **-0.8**
+     - 0
+     - 0
+     - 9f830dc
 
-Both rows route clean and meet setup and hold at both corners. In
+``cuwb_fe_delay`` and ``cuwb_csr`` route clean and meet setup and hold at both corners. In
 ``cuwb_fe_delay`` hold repair inserted 654 buffers in clock-tree synthesis and
 135 after global routing, and its worst hold endpoints were the new write
 register and the write-data pins of the macros. In ``cuwb_csr`` it inserted
@@ -438,3 +449,11 @@ register and the write-data pins of the macros. In ``cuwb_csr`` it inserted
 new result input registers. The rows of earlier revisions were timed against
 the constraints that the flow writes and have not been timed again this way,
 because their runs are gone.
+
+``cuwb_fe_blank_dc`` routes clean but misses hold at an output port
+(``io_clock`` group) by 0.8 ps at BC. Its first run on 4f05176 gave the
+same -0.8 ps with 7.9 ps of WC hold. The second run repairs hold with a
+margin of 10 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the flow
+reported 10.1 ps of hold slack after global routing, yet the check of the
+routed design still gives -0.8 ps. The cause of that difference has not been
+found.
