@@ -440,6 +440,17 @@ therefore insert buffers up to half the instance count
      - 0
      - 0
      - 9f830dc
+   * - ``cuwb_fe_nbi_det``
+     - 29,177
+     - 3,893
+     - 0.41
+     - **-10.8**
+     - 49.5
+     - 522.7
+     - 14.6
+     - 0
+     - 0
+     - 4e2ac6a
 
 ``cuwb_fe_delay`` and ``cuwb_csr`` route clean and meet setup and hold at both corners. In
 ``cuwb_fe_delay`` hold repair inserted 654 buffers in clock-tree synthesis and
@@ -457,3 +468,8 @@ margin of 10 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the flow
 reported 10.1 ps of hold slack after global routing, yet the check of the
 routed design still gives -0.8 ps. The cause of that difference has not been
 found.
+
+``cuwb_fe_nbi_det`` was laid out on 4e2ac6a with the constraints of that
+revision, whose port latency the flow lost after clock-tree synthesis. It
+routes clean, but against ``syn/constraint.sdc`` it misses setup by 10.8 ps
+at WC.
