@@ -277,8 +277,12 @@ are ``cuwb_seg_comb`` (5.4 ps, a term register of the combiner datapath) and
 
 Layout (``make pnr``) runs the stock flow on one unit or piece at a time from
 ``syn/config.mk`` and ``syn/constraint.sdc``, and slack at each corner comes from
-the routed design with extracted parasitics. The table is printed by
-``make pnr-report`` over the runs of ``make pnr PNR_UNITS=<unit or piece>``.
+the routed design with extracted parasitics. The rows timed against
+``syn/constraint.sdc`` itself are in section Layout runs of the architecture
+chapter. The rows below come from earlier revisions and were timed against
+the constraints that the flow writes after clock-tree synthesis, which lack
+the port clock latency. Their runs are gone, so they have not been timed
+again.
 
 .. list-table::
    :header-rows: 1

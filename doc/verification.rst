@@ -378,8 +378,8 @@ run through the same testbench.
      - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``, ``los_l31_d4_roll05_win_first``, ``los_l31_d4_roll05_win_last``
      - model, truth
    * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``
-     - ``mp_l31_d4_early_energy``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases
-     - model, ``expect_inconsistent``
+     - ``mp_l31_d4_early_energy``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases, ``los_l31_d4_sts_absent`` (no STS pulse, so no first path)
+     - model, ``expect_no_fp``, ``expect_inconsistent``
    * - Timestamp with the aligner fraction, quality figure
      - every case, both ``ts_frac`` cases
      - model, truth within 0.3 ns

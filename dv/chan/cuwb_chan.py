@@ -90,6 +90,7 @@ DEFAULTS = {
     "decoy_psr": 0,
     "decoy_gap_chips": 0,
     "noise_only": 0,
+    "sts_absent": 0,
     "sat_bursts": 1,
     "sat_len": 64,
     "sat_db": 10.0,
@@ -284,7 +285,7 @@ def packet_pulses(case, code, sfd, polarity, start_chip):
     first_sts = rmarker + case["sts_offset"]
     seg_chips = SEG_UNIT * case["seg_len"]
     pulses = seg_chips // PULSE_SPACING
-    for segment in range(case["seg_count"]):
+    for segment in range(0 if case["sts_absent"] else case["seg_count"]):
         base = first_sts + segment * (seg_chips + case["gap"])
         bits = polarity[segment * pulses:(segment + 1) * pulses]
         chips.append(base + PULSE_SPACING * np.arange(pulses))

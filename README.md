@@ -78,7 +78,7 @@ the RTL on every top-level case.
 | Lint, elaboration | clean, one reasoned waiver | clean | `make lint`, `make elab` |
 | Top-level cases | @@TOP@@ | all pass | `make test-top` |
 | SFD timeout corner case over case seeds 31001 to 31050 | `los_l31_d4_sfd_timeout`, `los_l31_d4_decoy_sfd_timeout200` and `los_l31_d4_decoy_pre_loss` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50 | all pass | `make test-seeds` |
-| Unit testbenches | @@UNIT@@ | all pass | `make test-unit` |
+| Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 435,813 checks, none failed | all pass | `make test-unit` |
 | Initial values | @@XINIT@@ | all pass | `make test-xinit` |
 | Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
@@ -91,7 +91,7 @@ the RTL on every top-level case.
 | Coverage | @@COV@@ | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | @@FORMAL@@ | every property proved | `make formal` |
 | Mutation check | @@MUT@@ | every row killed or proved, at most two waived | `make mutants` |
-| Layout | @@PNR@@ | every row clean | `make pnr`, `make pnr-report` |
+| Layout | `cuwb_fe_delay` and `cuwb_csr` clean against `syn/constraint.sdc`; `cuwb_fe_blank_dc` misses BC hold by 0.8 ps, `cuwb_fe_nbi_det` WC setup by 10.8 ps; six pieces not laid out under the present constraints, and earlier rows not re-timed (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | @@CI@@ | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
@@ -129,7 +129,10 @@ gives the detail of each entry.
 - The 40-bit system time wrap has no top-level run (2^33 cycles), so it is proved on the unit only.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Four adds or compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, sample-index adds, peak compare).
-- @@PNR@@
+- `cuwb_fe_blank_dc` misses hold at an output port by 0.8 ps at BC after two runs, the second with a 10 ps hold margin that the flow reported as met after global routing.
+- `cuwb_fe_nbi_det`, laid out with the earlier constraints, misses setup by 10.8 ps at WC against `syn/constraint.sdc`.
+- `cuwb_seg_comb_cordic`, `cuwb_seg_comb_rel`, `cuwb_seg_comb_csa`, `cuwb_seg_comb_pp_piece`, `cuwb_fe_derot` and `cuwb_fe_nbi_cancel` have not been laid out under the present constraints, and `cuwb_sfd` and the `cuwb_acq` pieces not since their last RTL changes.
+- Layout rows from before the constraint fix were timed against the flow's own constraints, which lack the port latency, and their runs are gone.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - The synthesis figures come from an earlier revision, because synthesis was not run on this one.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
