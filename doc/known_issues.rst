@@ -34,6 +34,13 @@ Neither outcome reports a range.
 Acquisition and tracking under offset
 -------------------------------------
 
+Use case 2 at up to 40 ppm, run on a stopped partial count of 791 noise-only
+and 789 early-energy packets (model engine), reports no first path in 775
+(97.98%) and raises the consistency flag in 767 (97.21%), and cannot reach
+99% over the full counts. 16 and 21 of the packets end without a result,
+because the SFD search ends by preamble loss or timeout without a match. Use
+case 2 at up to 40 ppm had not been run with the earlier SFD matcher.
+
 Use case 1 at zero offset gives 1,899 of 2,000 packets within 0.3 ns
 (94.95%, model engine, seeds 100000 to 101999), one packet short of the
 target. With the SFD matcher before the present decision the same seeds gave

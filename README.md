@@ -83,7 +83,7 @@ the RTL on every top-level case.
 | Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
 | Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path, early energy 996 of 1,000 (99.60%) flagged, model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
-| Use case 2 at up to 40 ppm | @@UC2P@@ | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
+| Use case 2 at up to 40 ppm | noise only 775 of 791, early energy 767 of 789, model engine, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
 | Use case 3 at up to 40 ppm | interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
 | Use case 4, result latency | worst 830 cycles over the top-level cases, on the revision before the present SFD decision | 1,024 cycles | `make test-top` |
 | Noise estimate on white noise | KS 0.0250 over 1,000 RTL packets, 0.0267 over 994 model packets at 0 ppm | KS under the limit of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=rtl ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
@@ -104,6 +104,7 @@ gives the detail of each entry.
 - Test case `los_l31_d4_ppm_p3_sfd_timeout_seed31041`: fails the same way as seed 31029.
 - Test case `mp_l127_d4_cw20_nbi_off`: passed before the present SFD decision; with the notch off the step floor blocks the match and the search ends by preamble loss instead of a result without a first path (RTL and model agree).
 - Use case 1 at 0 ppm misses 95% by one packet (1,899 of 2,000) since the present SFD decision, which ends 9 packets without a result against 3 before; the cause is not traced.
+- Use case 2 at up to 40 ppm misses 99% (a partial count reaching at most 98.4% and 97.8%), because the present SFD decision ends 2% to 3% of packets without a result at offset.
 - Use case 1 at up to 40 ppm misses 95% (89.27% on a partial count, measured before the present SFD decision), because the carrier loop cannot pull in large residuals and the aligner's whole-sample moves smear the STS.
 - The carrier tracking redesign (frequency detector, interpolating aligner) is studied by `make accuracy-chain` but not built, because its review found faults in the timestamp and in short preambles.
 - Use case 3 at up to 40 ppm has only partial counts, taken before the present SFD decision, with no verdict.
