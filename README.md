@@ -96,7 +96,7 @@ the RTL on every top-level case.
 
 ## Known issues
 
-A failing top-level case is listed as `- Test case `name`: reason`, and
+A failing top-level case is listed as ``- Test case `name`: reason``, and
 `make test-top` then reports it without failing. `doc/known_issues.rst`
 gives the detail of each entry.
 
@@ -129,7 +129,7 @@ gives the detail of each entry.
 - The acquisition unit testbench does not catch mutant m08, so its row runs a top-level case.
 - The 40-bit system time wrap has no top-level run (2^33 cycles), so it is proved on the unit only.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
-- Four adds or compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, sample-index adds, peak compare).
+- Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
 - `cuwb_fe_blank_dc` misses hold at an output port by 0.8 ps at BC after two runs, the second with a 10 ps hold margin that the flow reported as met after global routing.
 - `cuwb_fe_nbi_det`, laid out with the earlier constraints, misses setup by 10.8 ps at WC against `syn/constraint.sdc`.
 - `cuwb_seg_comb_cordic`, `cuwb_seg_comb_rel`, `cuwb_seg_comb_csa`, `cuwb_seg_comb_pp_piece`, `cuwb_fe_derot` and `cuwb_fe_nbi_cancel` have not been laid out under the present constraints, and `cuwb_sfd` and the `cuwb_acq` pieces not since their last RTL changes.
@@ -139,4 +139,4 @@ gives the detail of each entry.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
 - `.ci/run` has not been timed on 2 cores on this revision (the previous revision took 4,222 s there), because the machine had 8.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
-- Release 1.0 is not declared, because layout, use case 1 at 40 ppm and three top-level cases fail.
+- Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and three top-level cases fail.
