@@ -116,36 +116,16 @@ module cuwb_sfd_ref
     end
   end
 
-  logic [STEP_MAG_W-1:0] s3_step_abs_re_r;
-  logic [STEP_MAG_W-1:0] s3_step_abs_im_r;
-  logic [STEP_MAG_W-1:0] s4_step_large_r;
-  logic [STEP_MAG_W-1:0] s4_step_small_r;
-  logic [STEP_MAG_W-1:0] s5_step_scaled_r;
-  logic [STEP_MAG_W-1:0] s5_step_half_r;
-  logic [STEP_MAG_W-1:0] s5_step_large_r;
-  logic [STEP_MAG_W-1:0] s6_step_mixed_r;
-  logic [STEP_MAG_W-1:0] s6_step_large_r;
   logic [STEP_MAG_W-1:0] s7_step_mag_r;
 
-  always_ff @(posedge i_clk) begin
-    s3_step_abs_re_r <= s2_step_re_r[STEP_W-1] ? STEP_MAG_W'(-s2_step_re_r) : STEP_MAG_W'(s2_step_re_r);
-    s3_step_abs_im_r <= s2_step_im_r[STEP_W-1] ? STEP_MAG_W'(-s2_step_im_r) : STEP_MAG_W'(s2_step_im_r);
-    if (s3_step_abs_re_r >= s3_step_abs_im_r) begin
-      s4_step_large_r <= s3_step_abs_re_r;
-      s4_step_small_r <= s3_step_abs_im_r;
-    end else begin
-      s4_step_large_r <= s3_step_abs_im_r;
-      s4_step_small_r <= s3_step_abs_re_r;
-    end
-
-    // magnitude max(x, x - x/8 + y/2), with x and y the larger and smaller part
-    s5_step_scaled_r <= s4_step_large_r - (s4_step_large_r >> 3);
-    s5_step_half_r   <= s4_step_small_r >> 1;
-    s5_step_large_r  <= s4_step_large_r;
-    s6_step_mixed_r  <= s5_step_scaled_r + s5_step_half_r;
-    s6_step_large_r  <= s5_step_large_r;
-    s7_step_mag_r    <= (s6_step_mixed_r > s6_step_large_r) ? s6_step_mixed_r : s6_step_large_r;
-  end
+  cuwb_sfd_mag #(
+      .IN_W(STEP_W)
+  ) u_step_mag (
+      .i_clk(i_clk),
+      .i_re (s2_step_re_r),
+      .i_im (s2_step_im_r),
+      .o_mag(s7_step_mag_r)
+  );
 
   always_ff @(posedge i_clk) begin
     s2_ref_re_r <= NORM_W'(ref_re_r >>> s1_shift_r);
@@ -266,34 +246,19 @@ module cuwb_sfd_ref
   end
 
   // reference magnitude against the step floor
-  logic [REF_MAG_W-1:0] m1_abs_re_r;
-  logic [REF_MAG_W-1:0] m1_abs_im_r;
-  logic [REF_MAG_W-1:0] m2_large_r;
-  logic [REF_MAG_W-1:0] m2_small_r;
-  logic [REF_MAG_W-1:0] m3_scaled_r;
-  logic [REF_MAG_W-1:0] m3_half_r;
-  logic [REF_MAG_W-1:0] m3_large_r;
-  logic [REF_MAG_W-1:0] m4_mixed_r;
-  logic [REF_MAG_W-1:0] m4_large_r;
   logic [REF_MAG_W-1:0] m5_mag_r;
   logic above_floor_r;
 
+  cuwb_sfd_mag #(
+      .IN_W(SFD_REF_W)
+  ) u_ref_mag (
+      .i_clk(i_clk),
+      .i_re (ref_re_r),
+      .i_im (ref_im_r),
+      .o_mag(m5_mag_r)
+  );
+
   always_ff @(posedge i_clk) begin
-    m1_abs_re_r <= ref_re_r[SFD_REF_W-1] ? REF_MAG_W'(-ref_re_r) : REF_MAG_W'(ref_re_r);
-    m1_abs_im_r <= ref_im_r[SFD_REF_W-1] ? REF_MAG_W'(-ref_im_r) : REF_MAG_W'(ref_im_r);
-    if (m1_abs_re_r >= m1_abs_im_r) begin
-      m2_large_r <= m1_abs_re_r;
-      m2_small_r <= m1_abs_im_r;
-    end else begin
-      m2_large_r <= m1_abs_im_r;
-      m2_small_r <= m1_abs_re_r;
-    end
-    m3_scaled_r   <= m2_large_r - (m2_large_r >> 3);
-    m3_half_r     <= m2_small_r >> 1;
-    m3_large_r    <= m2_large_r;
-    m4_mixed_r    <= m3_scaled_r + m3_half_r;
-    m4_large_r    <= m3_large_r;
-    m5_mag_r      <= (m4_mixed_r > m4_large_r) ? m4_mixed_r : m4_large_r;
     above_floor_r <= m5_mag_r >= REF_MAG_W'(floor_r);
   end
 
