@@ -26,7 +26,9 @@ The figures of a unit are the worst over its register and macro endpoints,
 whether the path starts in the unit, in another unit or at an input port of
 the block. The worst hold slack at the output ports of the block is -21.6 ps
 (WC) and -66.4 ps (BC), because before placement the launching flops have no
-clock-tree delay while the port constraint carries 60 ps of it. Output hold
+clock-tree delay, while the minimum output delay carries the late insertion
+delay of the receiving flop (140 ps in the constraints of that run, 144 ps
+now). Output hold
 is therefore left to the layout, as is the negative hold at the inputs of the
 register-file macros (``wdata_in``, ``wen_in``) at the fast corner.
 

@@ -20,15 +20,15 @@ set_clock_uncertainty 20 [get_clocks $clk_name]
 # measured on the routed units (61 to 144 ps). Without it every input
 # captured straight into a flop needs a hold buffer that the block never has.
 set io_clk_name io_clock
-set io_latency_min 60
-set io_latency_max 140
+set io_latency_min 61
+set io_latency_max 144
 create_clock -name $io_clk_name -period $clk_period
 set_clock_uncertainty 20 [get_clocks $io_clk_name]
 
 # The insertion delay is added to the port delays instead of being set as
 # latency of the virtual clock, because clock-tree synthesis in this OpenROAD
 # marks every clock as propagated and drops that latency. The sums are those
-# of a latency of 60 ps early and 140 ps late: launch late for setup and early
+# of a latency of 61 ps early and 144 ps late: launch late for setup and early
 # for hold at the inputs, capture early for setup and late for hold at the
 # outputs.
 set data_in [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port_name]]
@@ -36,3 +36,9 @@ set_input_delay -max [expr {$io_latency_max + $in_max}] -clock $io_clk_name $dat
 set_input_delay -min [expr {$io_latency_min + $in_min}] -clock $io_clk_name $data_in
 set_output_delay -max [expr {$out_max - $io_latency_min}] -clock $io_clk_name [all_outputs]
 set_output_delay -min [expr {$out_min - $io_latency_max}] -clock $io_clk_name [all_outputs]
+
+# neighbouring flop at every data port
+# The load is the D pin of DFFHQNx1_ASAP7_75t_R, the larger of its fast and
+# slow corner values (0.621 fF in the FF library).
+set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -pin QN $data_in
+set_load 0.621 [all_outputs]
