@@ -452,7 +452,7 @@ two wait states.
    * - 0x068
      - FP_CONS
      - RW
-     - 7:0 CONS_TAPS (reset 8), 15:8 CONS_POW (reset 0x40), 23:16 REL_FRAC (reset 0x80)
+     - 7:0 CONS_TAPS (reset 8), 15:8 CONS_POW (reset 0x40), 23:16 REL_FRAC (reset 0x80), 31:24 CONS_PRE (reset 0x80)
    * - 0x06C
      - RX_TIMEOUT
      - RW

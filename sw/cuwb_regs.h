@@ -177,13 +177,15 @@
 #define CUWB_FP_CFG_RUN_LEN_MASK            0x07000000u
 
 #define CUWB_FP_CONS_OFFSET                 0x068u
-#define CUWB_FP_CONS_RESET                  0x00804008u
+#define CUWB_FP_CONS_RESET                  0x80804008u
 #define CUWB_FP_CONS_CONS_TAPS_SHIFT        0u
 #define CUWB_FP_CONS_CONS_TAPS_MASK         0x000000FFu
 #define CUWB_FP_CONS_CONS_POW_SHIFT         8u
 #define CUWB_FP_CONS_CONS_POW_MASK          0x0000FF00u
 #define CUWB_FP_CONS_REL_FRAC_SHIFT         16u
 #define CUWB_FP_CONS_REL_FRAC_MASK          0x00FF0000u
+#define CUWB_FP_CONS_CONS_PRE_SHIFT         24u
+#define CUWB_FP_CONS_CONS_PRE_MASK          0xFF000000u
 
 /* receive window in units of 256 chips, 0 for none */
 #define CUWB_RX_TIMEOUT_OFFSET              0x06Cu

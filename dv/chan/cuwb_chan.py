@@ -107,7 +107,7 @@ OPTIONAL_REGS = {
     REG_BIN_STEP: [("bin_step", 0, 0)],
     REG_FE_CFG: [("dc_shift", 0, 10), ("blank_hold", 8, 4), ("drift_ratio", 16, 0x2000)],
     REG_FP_CFG: [("noise_factor", 0, 0xB0), ("peak_frac", 8, 0x04), ("quantile", 16, 32), ("run_len", 24, 1)],
-    REG_FP_CONS: [("cons_taps", 0, 8), ("cons_pow", 8, 0x40), ("rel_frac", 16, 0x80)],
+    REG_FP_CONS: [("cons_taps", 0, 8), ("cons_pow", 8, 0x40), ("rel_frac", 16, 0x80), ("cons_pre", 24, 0x80)],
     REG_NBI_CFG: [("nbi_en", 0, 1), ("nbi_thr", 8, 96), ("nbi_mu", 16, 1)],
     REG_SFD_LOSS: [("loss_frac", 0, 0x60), ("loss_count", 8, 8), ("ref_shift", 16, 2)],
     REG_FP_EDGE: [("edge_curv", 0, 223)],

@@ -171,6 +171,7 @@ struct Config {
   int run_len = 1;
   int cons_taps = 8;
   int cons_pow = 0x40;
+  int cons_pre = 0x80;
   uint32_t rx_timeout = 0;
   bool nbi_en = true;
   int nbi_thr = 96;

@@ -11,7 +11,7 @@ const std::map<int, uint32_t>& rw_masks() {
         {REG_IRQ_EN, 0xFFF},         {REG_PRE_CFG, 0x1F7F},      {REG_ACQ_CFG, 0xFFFFFF},
         {REG_NCO_START, 0xFFFFFF},   {REG_BIN_STEP, 0xFFFFFF},   {REG_SFD_CFG, 0x0FFFFF7F},
         {REG_STS_CFG, 0xFF01FF03},   {REG_STS_GAP, 0xFFFFF},     {REG_STS_OFFSET, 0xFFFFF},
-        {REG_FE_CFG, 0xFFFFFF0F},    {REG_FP_CFG, 0x073FFFFF},   {REG_FP_CONS, 0xFFFFFF},
+        {REG_FE_CFG, 0xFFFFFF0F},    {REG_FP_CFG, 0x073FFFFF},   {REG_FP_CONS, 0xFFFFFFFF},
         {REG_RX_TIMEOUT, 0xFFFFFF},  {REG_NBI_CFG, 0x7FF01},     {REG_SFD_LOSS, 0x3FFFF},
         {REG_FP_EDGE, 0x3FF},
         {REG_CIR_SEL, 0x3D},
@@ -37,7 +37,7 @@ RegFile::RegFile() {
   regs[REG_STS_CFG] = (16 << 8) | (32u << 24);
   regs[REG_FE_CFG] = 10 | (4 << 8) | (0x2000u << 16);
   regs[REG_FP_CFG] = 0xB0 | (0x04 << 8) | (32 << 16) | (1 << 24);
-  regs[REG_FP_CONS] = 8 | (0x40 << 8) | (0x80 << 16);
+  regs[REG_FP_CONS] = 8 | (0x40 << 8) | (0x80 << 16) | (0x80u << 24);
   regs[REG_NBI_CFG] = 1 | (96 << 8) | (1 << 16);
   regs[REG_SFD_LOSS] = 0x60 | (8 << 8) | (2 << 16);
   regs[REG_FP_EDGE] = 223;
@@ -83,6 +83,7 @@ Config RegFile::config() const {
   c.run_len = field(reg(REG_FP_CFG), 26, 24);
   c.cons_taps = field(reg(REG_FP_CONS), 7, 0);
   c.cons_pow = field(reg(REG_FP_CONS), 15, 8);
+  c.cons_pre = field(reg(REG_FP_CONS), 31, 24);
   c.rel_frac = field(reg(REG_FP_CONS), 23, 16);
   c.rx_timeout = field(reg(REG_RX_TIMEOUT), 23, 0);
   c.nbi_en = field(reg(REG_NBI_CFG), 0, 0) != 0;

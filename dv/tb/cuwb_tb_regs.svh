@@ -51,7 +51,7 @@ function automatic void spec_registers(ref reg_spec_t regs[$]);
   regs.push_back(reg_spec(12'h05C, "STS_OFFSET", ACCESS_RW, 1, 0, 32'h000F_FFFF));
   regs.push_back(reg_spec(12'h060, "FE_CFG", ACCESS_RW, 1, 32'h2000_040A, 32'hFFFF_FF0F));
   regs.push_back(reg_spec(12'h064, "FP_CFG", ACCESS_RW, 1, 32'h0120_04B0, 32'h073F_FFFF));
-  regs.push_back(reg_spec(12'h068, "FP_CONS", ACCESS_RW, 1, 32'h0080_4008, 32'h00FF_FFFF));
+  regs.push_back(reg_spec(12'h068, "FP_CONS", ACCESS_RW, 1, 32'h8080_4008, 32'hFFFF_FFFF));
   regs.push_back(reg_spec(12'h06C, "RX_TIMEOUT", ACCESS_RW, 1, 0, 32'h00FF_FFFF));
   regs.push_back(reg_spec(12'h070, "NBI_CFG", ACCESS_RW, 1, 32'h0001_6001, 32'h0007_FF01));
   regs.push_back(reg_spec(12'h074, "SFD_LOSS", ACCESS_RW, 1, 32'h0002_0860, 32'h0003_FFFF));

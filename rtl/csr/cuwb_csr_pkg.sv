@@ -111,6 +111,7 @@ package cuwb_csr_pkg;
       run_len: 3'd1,
       cons_taps: 8'd8,
       cons_pow: 8'h40,
+      cons_pre: 8'h80,
       edge_curv: 10'd223,
       rx_timeout: '0
   };

@@ -154,6 +154,7 @@ module cuwb_csr_regs
         prog_word[7:0]   = c.cons_taps;
         prog_word[15:8]  = c.cons_pow;
         prog_word[23:16] = c.rel_frac;
+        prog_word[31:24] = c.cons_pre;
       end
       ADDR_RX_TIMEOUT: prog_word[23:0] = c.rx_timeout;
       ADDR_FP_EDGE: prog_word[EDGE_CURV_W-1:0] = c.edge_curv;
@@ -388,6 +389,7 @@ module cuwb_csr_regs
               prog_nxt.cons_taps = write_word[7:0];
               prog_nxt.cons_pow  = write_word[15:8];
               prog_nxt.rel_frac  = write_word[23:16];
+              prog_nxt.cons_pre  = write_word[31:24];
             end
             ADDR_RX_TIMEOUT: prog_nxt.rx_timeout = write_word[23:0];
             ADDR_FP_EDGE:    prog_nxt.edge_curv = write_word[EDGE_CURV_W-1:0];

@@ -170,6 +170,7 @@ package cuwb_pkg;
     logic [2:0] run_len;
     logic [7:0] cons_taps;
     logic [7:0] cons_pow;
+    logic [7:0] cons_pre;
     logic [EDGE_CURV_W-1:0] edge_curv;
 
     logic [23:0] rx_timeout;
