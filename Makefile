@@ -109,45 +109,52 @@ synth: tools
 	    sta -no_init -exit syn/report.tcl 2>&1 | grep -v '^Warning' | tee -a $(BUILD)/syn/$(SYN_DESIGN).txt; \
 	done
 
-# layout on ASAP7 with the stock flow, one unit at a time because a route of
-# 40,000 cells takes about 12 GB. Large units take their layout sizes from
-# PNR_PARAMS_<unit> in syn/config.mk, and a unit too large even then is laid
-# out as the submodules listed in PNR_PIECES there.
-PNR_UNITS ?= cuwb_sts_feed cuwb_csr cuwb_sfd
+# layout on ASAP7 with the stock flow, one flow run per unit or piece; make -j
+# runs several, and a route of 40,000 cells takes about 12 GB. The default list
+# is the whole block: the units laid out whole, the units laid out at their
+# layout sizes (PNR_PARAMS_<unit> in syn/config.mk) and the pieces of the
+# units too large even then (PNR_PIECES there).
+PNR_WHOLE_UNITS := cuwb_sts_feed cuwb_csr cuwb_sfd
 PNR_REDUCED_UNITS := cuwb_acq cuwb_sts_corr cuwb_fp
 PNR_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-pnr
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0 \
   REDUCED_SIZES=1
 PNR_PRINT = $(call PNR_FLOW,$(1)) print-$(2) | sed -n 's/^$(2): //p'
+PNR_PIECES := $(shell sed -n 's/^PNR_PIECES += //p' syn/config.mk)
+PNR_UNITS ?= $(PNR_WHOLE_UNITS) cuwb_sts_corr cuwb_fp $(PNR_PIECES)
 # wrappers that exist only as layout pieces
 PNR_SRC := syn/cuwb_seg_comb_pp_piece.sv
 
 .PHONY: pnr pnr-report pnr-lint
-pnr: tools
-	@for unit in $(PNR_UNITS); do \
-	  mkdir -p $(PNR_WORK)/$$unit; \
-	  sizes="$$($(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS))"; \
-	  echo "$$sizes" > $(PNR_WORK)/$$unit/sizes.txt; \
-	  { git rev-parse --short=7 HEAD | tr -d '\n'; git diff --quiet HEAD -- rtl syn || echo -n -dirty; echo; } \
-	    > $(PNR_WORK)/$$unit/revision.txt; \
-	  echo "pnr: $$unit$${sizes:+ at $$sizes}, log in $(PNR_WORK)/$$unit/flow.log"; \
-	  TMPDIR=/tmp $(call PNR_FLOW,$$unit) > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "pnr: $$unit flow failed"; \
-	done
+pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report
+
+# the sources that the row is laid out from, so that the report can tell a
+# stale row
+pnr-unit-%: tools
+	@mkdir -p $(PNR_WORK)/$*
+	@python3 syn/pnr_sources.py $* > $(PNR_WORK)/$*/sources.txt
+	@sizes="$$($(call PNR_PRINT,$*,VERILOG_TOP_PARAMS))"; \
+	echo "$$sizes" > $(PNR_WORK)/$*/sizes.txt; \
+	{ git rev-parse --short=7 HEAD | tr -d '\n'; git diff --quiet HEAD -- rtl syn || echo -n -dirty; echo; } \
+	  > $(PNR_WORK)/$*/revision.txt; \
+	echo "pnr: $*$${sizes:+ at $$sizes}, log in $(PNR_WORK)/$*/flow.log"; \
+	TMPDIR=/tmp $(call PNR_FLOW,$*) > $(PNR_WORK)/$*/flow.log 2>&1 || echo "pnr: $* flow failed"
 
 # Every corner of the routed design is timed against syn/constraint.sdc, not
 # against the constraints the flow writes, which lose the latency of a virtual
-# clock after clock-tree synthesis. Then one table over the units.
+# clock after clock-tree synthesis. Then one table over the list, which fails
+# on a missing, unclean or stale row.
 pnr-report:
 	@for unit in $(PNR_UNITS); do \
 	  res=$(PNR_WORK)/$$unit/results/asap7/cuwb/base; \
 	  [ -f $$res/6_final.odb ] || continue; \
-	  [ -f $(PNR_WORK)/$$unit/sizes.txt ] || $(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS) > $(PNR_WORK)/$$unit/sizes.txt; \
 	  WC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=WC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  BC_LIBS="$$($(call PNR_FLOW,$$unit) CORNER=BC print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  ODB=$$res/6_final.odb SDC=$(CURDIR)/syn/constraint.sdc SPEF=$$res/6_final.spef \
 	    openroad -no_init -exit syn/pnr_check.tcl > $(PNR_WORK)/$$unit/check.txt 2>&1 || true; \
+	  python3 syn/pnr_sources.py $$unit > $(PNR_WORK)/$$unit/sources-now.txt; \
 	done
 	python3 syn/pnr_report.py --work $(PNR_WORK) --sdc syn/constraint.sdc $(PNR_UNITS)
 
@@ -155,8 +162,7 @@ pnr-report:
 # and the elaboration checks
 pnr-lint: tools
 	@mkdir -p $(BUILD)/pnr-lint $(PNR_WORK)/cuwb_acq
-	@pieces="$$($(call PNR_PRINT,cuwb_acq,PNR_PIECES))"; \
-	for unit in $(PNR_REDUCED_UNITS) $$pieces; do \
+	@for unit in $(PNR_REDUCED_UNITS) $(PNR_PIECES); do \
 	  mkdir -p $(PNR_WORK)/$$unit; \
 	  params="$$($(call PNR_PRINT,$$unit,VERILOG_TOP_PARAMS))"; \
 	  set -- $$params; gen=""; \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print one layout row per unit from the flow's reports; fail on anything missing or unparsed."""
+"""Print one layout row per unit from the flow's reports; fail on anything missing, stale or unparsed."""
 import argparse
 import json
 import re
@@ -19,9 +19,16 @@ def unit_row(work, sdc, unit):
     check = base / "check.txt"
     sizes = base / "sizes.txt"
     revision = base / "revision.txt"
-    for path in (logs / "6_report.json", logs / "5_2_route.json", stat, check, sizes, revision):
+    sources, sources_now = base / "sources.txt", base / "sources-now.txt"
+    for path in (logs / "6_report.json", logs / "5_2_route.json", stat, check, sizes, revision, sources,
+                 sources_now):
         if not path.is_file():
             return fail(unit, f"missing {path.name}")
+    # a row laid out from other sources than the checked-out ones is stale
+    changed = sorted(set(sources.read_text().splitlines()) ^ set(sources_now.read_text().splitlines()))
+    if changed:
+        paths = sorted({line.split()[-1] for line in changed})
+        return fail(unit, f"stale, laid out at {revision.read_text().strip()} from other sources: {' '.join(paths)}")
 
     cells = re.findall(r"Number of cells:?\s+(\d+)|^\s*(\d+)\s+[\d.Ee+-]+\s+cells$", stat.read_text(), re.M)
     cells = [int(a or b) for a, b in cells]
@@ -96,7 +103,8 @@ def main():
         cells = sum(row["cells"] for row in rows)
         area = sum(row["area"] for row in rows)
         print(f"| sum of the {len(rows)} rows | {cells:,} | {area:,.0f} | | | | | | | | |")
-    print("pnr: all units routed and timed clean" if ok else "pnr: FAIL")
+    print(f"pnr: all {len(args.units)} rows of the list routed and timed clean" if ok
+          else f"pnr: FAIL, {len(rows)} of {len(args.units)} rows present and current")
     return 0 if ok else 1
 
 
