@@ -535,6 +535,15 @@ writes. Result registers are cleared at START and written together when DONE
 is raised. The meaning and scale of each configuration field and result is
 given in the chapter of the unit that uses it.
 
+``RES_FLAGS.INCONSISTENT`` is set when the STS first path does not agree with
+the preamble first path in position or power, or when the STS shows less
+power per pulse at the preamble first path than the preamble does there
+(first-path chapter, Consistency). With the reset values it is set, or
+``NO_FP`` is, in at least 99% of packets whose early energy is uncorrelated
+with the key unit's polarities, at any power, and of packets whose STS does
+not match those polarities. Early energy without a copy of the preamble that
+arrives within ``CONS_TAPS`` taps of the true path is outside that scope.
+
 CIR readout window
 ------------------
 

@@ -61,6 +61,10 @@ Ports
      - in
      - ``fe_evt_t``
      - ``slip`` for the timestamp
+   * - ``i_noncoh``
+     - in
+     - 1 bit
+     - the STS pass carries the non-coherent sum (``o_res.noncoh`` of ``cuwb_seg_comb``), read with the first STS tap
    * - ``o_pre_fp``
      - out
      - ``pre_fp_t``
@@ -281,6 +285,15 @@ without interpolation. The result becomes available 37 cycles after the
 last tap of the pass (its cycle 37, see Timing). A pass with ``no_fp``
 produces no result.
 
+Each result also carries the power code ``span[j]`` of the pass (its
+``fp_pow``) and the pass count ``n`` of the pass, which counts the preamble
+passes since ``arm``, ``abort`` or the latest ``i_sfd_evt.timeout``, this
+pass included (1 to 64). A pass discarded at a timeout is not counted. The
+preamble CIR of pass ``n`` is the sum of ``n`` block CIRs, so a path of
+amplitude ``a`` per pulse has an amplitude of ``8 * Wc * n * a`` in it, where
+``Wc`` is the number of +1 and -1 elements among the first ``CODE_LEN``
+elements of the preamble code.
+
 The preamble first path ``F`` is the latest result of a pass whose block
 ends before the first SFD symbol. Each pass is the accumulation of one
 eight-symbol block, and the unit places it from ``i_acq_evt``:
@@ -296,14 +309,16 @@ eight-symbol block, and the unit places it from ``i_acq_evt``:
    ``abort``, ``R`` the value of ``i_sfd_evt.rmarker`` in ``M`` and
    ``K = SFD_LEN``, the SFD starts at sample ``R - K*N``. A result is
    eligible if ``E <= R - K*N`` and it is available in ``M`` or earlier.
-#. ``F`` is the eligible result of the latest pass. If no result is
-   eligible, ``F = P`` and ``pre_none`` is set.
+#. ``F`` is the eligible result of the latest pass, and ``pre_pow`` and
+   ``pre_n`` are its power code and pass count. If no result is eligible,
+   ``F = P``, ``pre_pow`` and ``pre_n`` are zero and ``pre_none`` is set.
 
 ``F`` is fixed in cycle ``M + 1``. ``o_pre_fp.valid`` is high from ``M + 2``
 until the next ``arm`` or ``abort``, and ``o_pre_fp.tap`` carries ``F``
 while it is high. A pass that has not completed by ``M`` is evaluated but
 not used, so the STS window never waits for a pass. The unit keeps the nine
-latest results in flops, each as its tap and ``E + K*N`` (36 bits), and
+latest results in flops, each as its tap, ``E + K*N`` (36 bits), its power
+code and its pass count, and
 compares the nine values with ``R`` in parallel in cycle ``M``. With an SFD
 of at most 64 symbols no more than eight passes of blocks that overlap the
 SFD complete before the match, so the latest eligible result is always among
@@ -352,15 +367,46 @@ Timestamp
    transmitter time of the RMARKER to its ADC sample.
 
 Consistency
-   The window places the preamble first path at STS tap ``WIN_PRE``.
-   ``inconsistent`` is set when any of these holds:
+   The window places the preamble first path at STS tap ``WIN_PRE``, so a
+   genuine path shows the same power per pulse at STS tap ``WIN_PRE`` as at
+   the preamble first path. Energy whose STS polarities do not follow the key
+   unit's words leaves only about ``1/(S*Np)`` of its power per pulse in the
+   STS CIR, where ``S = SEG_COUNT_M1 + 1`` is the segment count and
+   ``Np = 64 * SEG_LEN`` the pulses per segment. The levels per pulse are
+   compared in the units of ``LG``, with ``LC(x) = LG(pack(1024 * x)) - 64``
+   for a count ``x >= 1``:
+
+   .. code-block:: text
+
+      Lpre = LG(pre_pow) - 2*LC(8 * Wc * pre_n)
+      Lsts = LG(w) - 2*LC(S * Np)              for the coherent sum (i_noncoh low)
+      Lsts = LG(w) - 2*LC(Np) - LC(S)          for the non-coherent sum
+
+   All terms are signed. ``inconsistent`` is set when any of these holds:
 
    * ``no_fp`` is set;
+   * ``pre_none`` is set;
    * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
-   * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``.
+   * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``;
+   * ``Lsts + 2*CONS_PRE < Lpre``.
 
-   With ``pre_none`` set the window is placed by the peak tap ``P``, so the
-   consistency check compares the STS first path with the peak.
+   ``i_noncoh`` is taken with the first tap of the STS pass.
+
+   Scope. With the reset values, at least 99% of the packets of each of these
+   kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
+   accuracy runs document):
+
+   * early energy whose STS pulses are uncorrelated with the key unit's
+     polarities, at any power relative to the true path, more than
+     ``CONS_TAPS`` taps ahead of it, with or without a copy of the preamble
+     and SFD;
+   * a packet whose STS does not match the key unit's polarities.
+
+   Early energy without a copy of the preamble that arrives within
+   ``CONS_TAPS`` taps of the true path is not covered. Its residue in the STS
+   CIR looks like a weak genuine path, and it can move the first path ahead by
+   up to ``CONS_TAPS`` taps when its residue lies between the threshold and
+   ``256/CONS_POW`` times the power at ``WIN_PRE``.
 
 Quality
    The first-path SNR in quarter-dB. With ``D = LG(fp_pow) - LG(noise)``,
@@ -451,6 +497,10 @@ Configuration
      - 0x40
      - 1/256
      - least accepted STS power at the preamble first path, relative to ``fp_pow``
+   * - ``CONS_PRE``
+     - 0x80
+     - 1/32 octave
+     - largest accepted shortfall of the STS power per pulse at the preamble first path against the preamble power per pulse there (12.0 dB)
 
 The reset values follow from white Gaussian noise, where a tap power is
 exponential with mean ``m`` and the STS taps of different indices are
@@ -467,7 +517,12 @@ peak power of ``31.6 m``, 4.2 dB or more above the default threshold. A run of
 two pairs adds nothing against noise, because one large noise tap sets both
 pairs, so ``RUN_LEN`` is 1. The peak fraction of -18.1 dB lies 6 dB below a
 first path 12 dB under the strongest path. ``CONS_POW`` of -6 dB tolerates a
-preamble first path one tap off the STS local maximum.
+preamble first path one tap off the STS local maximum. ``CONS_PRE`` of
+12.0 dB lies 18 dB above the residue of uncorrelated energy at the shortest
+STS (1,024 pulses, -30.1 dB), whose power is exponential, so such a residue
+reaches it with a probability of about ``exp(-63)``. A genuine path loses
+against it only through noise on the preamble first path and the residual
+carrier offset across the STS.
 
 Timing
 ------
