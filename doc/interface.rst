@@ -57,7 +57,7 @@ All ports are synchronous to ``i_clk``.
    * - ``o_agc_hold``
      - out
      - 1
-     - asks the AGC to freeze its gain, from preamble confirmation to the end of the packet
+     - asks the AGC to freeze its gain, from preamble confirmation to the close of the input window
    * - ``i_sts_tvalid``, ``o_sts_tready``
      - in, out
      - 1
@@ -106,7 +106,8 @@ The block has one clock and one reset, so a reset always resets the whole
 block. While ``i_rst_n`` is low, ``o_sts_tready``, ``o_pready``, ``o_irq`` and
 ``o_agc_hold`` are low. In the first cycle after reset every unit is idle,
 every register holds its reset value and the system time is zero. An APB
-access that starts in the first cycle after reset completes normally.
+access that starts in the first cycle after reset completes normally. A reset
+of one cycle is enough.
 
 Because the key unit outside the block is not reset with it, its stream may
 still hold words of the packet that was running. The block therefore leaves
@@ -121,8 +122,9 @@ Chip index
    START is accepted in the cycle in which the APB write to ``CTRL`` completes
    (cycle A). The ADC pair presented in cycle A+1 is chip 0, and each later
    cycle presents the next chip. The ADC must deliver a valid pair in every
-   cycle from A+1 until the packet ends. A cycle without ``i_adc_valid``
-   aborts the packet with the ADC gap event.
+   cycle of the input window, from A+1 until it closes (front-end chapter,
+   Packet and stream window). A cycle without ``i_adc_valid`` in the window
+   aborts the packet with the ADC gap event, and later cycles are not checked.
 
 Sample index
    Sample ``2c`` is the first sample of chip ``c`` (``i_adc_i0``,

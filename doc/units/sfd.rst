@@ -477,7 +477,8 @@ without the new run, and in 95.1% and 99.9% with it
 (``--study rotate --seed 1001``).
 
 Let ``F(t)`` be ``i_acq_evt.freq`` in cycle ``t``. In every cycle ``t`` in
-the search state, a step with ``|F(t) - F(t-1)| * N >= 2^19``, at least
+the search state, a step with ``|F(t) - F(t-1)| * N >= 2^19`` (the
+difference of the two signed increments, not taken modulo 2^24), at least
 1/32 turn (11.25 degrees) per symbol, makes a new run pending. The run starts at the first symbol
 whose ``o_sym.valid`` is in cycle ``t + 4`` or later: that symbol becomes
 symbol 1 of the new run, and ``R``, ``T``, ``h`` and ``kept`` are cleared
@@ -596,7 +597,7 @@ which ``o_evt.idle`` is high reads tap ``addr``. Two cycles later
      - imaginary part, sign-extended
    * - ``field`` 2 or 3, or ``addr >= N``
      - zero
-   * - no pass since the last ``arm`` or timeout
+   * - no pass since reset, or since the last ``arm`` or timeout
      - zero
    * - ``mem = CIR_MEM_STS``, unit not idle, or no request
      - zero
