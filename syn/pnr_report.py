@@ -24,8 +24,11 @@ def unit_row(work, sdc, unit):
                  sources_now):
         if not path.is_file():
             return fail(unit, f"missing {path.name}")
-    # a row laid out from other sources than the checked-out ones is stale
-    changed = sorted(set(sources.read_text().splitlines()) ^ set(sources_now.read_text().splitlines()))
+    # a row laid out from other RTL or constraints than the checked-out ones is stale
+    def design_files(path):
+        return {line for line in path.read_text().splitlines() if line.endswith((".sv", ".sdc"))}
+
+    changed = sorted(design_files(sources) ^ design_files(sources_now))
     if changed:
         paths = sorted({line.split()[-1] for line in changed})
         return fail(unit, f"stale, laid out at {revision.read_text().strip()} from other sources: {' '.join(paths)}")

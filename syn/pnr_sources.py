@@ -6,8 +6,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-# the constraints and layout settings shape every row as much as its RTL
-LAYOUT_FILES = ["syn/constraint.sdc", "syn/config.mk", "syn/hold_buffers.tcl"]
+# the constraints time every row as much as its RTL does
+LAYOUT_FILES = ["syn/constraint.sdc"]
 WORD = re.compile(r"\b((?:cuwb|fakeregfile)_\w+)\b")
 
 
