@@ -398,15 +398,24 @@ Consistency
 
    * early energy whose STS pulses are uncorrelated with the key unit's
      polarities, at any power relative to the true path, more than
-     ``CONS_TAPS`` taps ahead of it, with or without a copy of the preamble
-     and SFD;
-   * a packet whose STS does not match the key unit's polarities.
+     ``CONS_TAPS`` taps ahead of it, that either carries no copy of the
+     preamble or carries one at the same power per pulse as its STS pulses;
+   * a packet whose STS does not match the key unit's polarities, sent at the
+     same power per pulse as its preamble.
 
-   Early energy without a copy of the preamble that arrives within
-   ``CONS_TAPS`` taps of the true path is not covered. Its residue in the STS
-   CIR looks like a weak genuine path, and it can move the first path ahead by
-   up to ``CONS_TAPS`` taps when its residue lies between the threshold and
+   Two cases are outside that scope. A sender that makes its STS pulses much
+   stronger per pulse than its copy of the preamble can bring one tooth of
+   its residue, which repeats every 16 taps, to the level that the preamble
+   copy predicts at ``WIN_PRE`` while the earlier teeth stay under the
+   threshold. Early energy without a copy of the preamble that arrives within
+   ``CONS_TAPS`` taps of the true path leaves a residue that looks like a
+   weak genuine path, and it can move the first path ahead by up to
+   ``CONS_TAPS`` taps when its residue lies between the threshold and
    ``256/CONS_POW`` times the power at ``WIN_PRE``.
+
+   The rule assumes that the transmitter sends preamble and STS pulses at the
+   same amplitude. For a peer that sends its preamble ``r`` dB above its STS
+   per pulse, ``CONS_PRE`` must be raised by ``r`` dB (``r / 0.094`` steps).
 
 Quality
    The first-path SNR in quarter-dB. With ``D = LG(fp_pow) - LG(noise)``,
@@ -518,11 +527,13 @@ two pairs adds nothing against noise, because one large noise tap sets both
 pairs, so ``RUN_LEN`` is 1. The peak fraction of -18.1 dB lies 6 dB below a
 first path 12 dB under the strongest path. ``CONS_POW`` of -6 dB tolerates a
 preamble first path one tap off the STS local maximum. ``CONS_PRE`` of
-12.0 dB lies 18 dB above the residue of uncorrelated energy at the shortest
-STS (1,024 pulses, -30.1 dB), whose power is exponential, so such a residue
-reaches it with a probability of about ``exp(-63)``. A genuine path loses
-against it only through noise on the preamble first path and the residual
-carrier offset across the STS.
+12.0 dB lies 18 dB above the mean residue of uncorrelated energy at the
+shortest STS (1,024 pulses, -30.1 dB). The residue is a real Gaussian sum of
+random polarities times a path of fixed phase, so its power is chi-square
+with one degree of freedom, and it reaches the limit with a probability of
+``erfc(sqrt(32))``, about 1e-15. A genuine path loses against the limit only
+through noise on the preamble first path and the residual carrier offset
+across the STS.
 
 Timing
 ------
