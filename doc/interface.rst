@@ -543,8 +543,9 @@ power per pulse at the preamble first path than the preamble does there
 (first-path chapter, Consistency). With the reset values it is set, or
 ``NO_FP`` is, in at least 99% of packets whose early energy is uncorrelated
 with the key unit's polarities, at any power, and of packets whose STS does
-not match those polarities. Early energy without a copy of the preamble that
-arrives within ``CONS_TAPS`` taps of the true path is outside that scope.
+not match those polarities, as long as the sender keeps the power per pulse of its
+STS at that of its preamble. The Consistency section of the first-path
+chapter states the scope and the two cases outside it.
 
 CIR readout window
 ------------------
