@@ -6,9 +6,10 @@ part in it, working concrete cases through it. A second set of cases was
 raised against the plan afterwards, a third (rows 16 to 23) against the
 design of acquisition under offset, a fourth (rows 24 to 26) against the
 confirmation with its own factor, rows 27 to 34 against the preamble first
-path, rows 35 to 40 against the SFD matcher and the rows from 41 on against
-the SFD decision on the preamble reference with its preamble-loss exit. Every
-case below held. The fix column
+path, rows 35 to 40 against the SFD matcher and rows 41 to 52 against
+the SFD decision on the preamble reference with its preamble-loss exit, and
+the rows from 53 on against the consistency test of the STS power per pulse
+against the preamble. Every case below held. The fix column
 gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
@@ -280,4 +281,19 @@ the last column names the test or run that covers it or says that none does.
      - ``SFD_TIMEOUT`` no larger than the symbols the search needs before its first decision, and a pattern without non-zero elements, can never match, and START accepts both.
      - low
      - Stated in the SFD chapter as firmware rules. A START check was not added, because the random packets of the testbench draw such timeouts and a check would refuse them.
+     - Text only
+   * - 53
+     - A sender copies the preamble 20 taps ahead of the true path, 6 dB under it, and sends its own random polarities at that delay during the STS at about 3.3 times the noise per pulse (1,024 pulses, ``WIN_PRE`` 32). Its residue repeats every 16 taps. When the teeth at taps 0 and 16 stay under the threshold and the one at 32 crosses it, the first path lies at ``WIN_PRE`` with STS power per pulse above the preamble copy's, and 15% of such packets report a consistent first path 20 taps early.
+     - high
+     - None yet. The test compares two powers that the sender sets apart. A reference taken from the STS samples themselves, such as the incoherent energy at the taps around ``WIN_PRE`` against the coherent power there, would catch it and is not built. The scope of the flag in the first-path chapter and in the interface now excludes such senders, and the README lists the case.
+     - The review's Monte Carlo (14.9% to 15.9% of packets pass). None in the repository
+   * - 54
+     - The chapter took the residue power as exponential and gave ``exp(-63)`` for reaching ``CONS_PRE``. A residue of real random polarities times a path of fixed phase is chi-square with one degree of freedom.
+     - low
+     - The chapter gives ``erfc(sqrt(32))``, about 1e-15.
+     - Text only
+   * - 55
+     - A peer that sends its preamble 12 dB or more above its STS per pulse raises ``INCONSISTENT`` on every genuine packet, and nothing said that the rule assumes equal amplitudes.
+     - low
+     - The chapter states the assumption and how much ``CONS_PRE`` must be raised for another ratio.
      - Text only
