@@ -109,6 +109,14 @@ every register holds its reset value and the system time is zero. An APB
 access that starts in the first cycle after reset completes normally. A reset
 of one cycle is enough.
 
+The APB requester is not reset with the block and holds ``i_psel`` and
+``i_penable`` until ``o_pready``. A transfer whose access phase is still open
+when reset ends, because the reset fell after its setup cycle or its setup
+cycle lay inside the reset, is ended with an error. With R the first cycle
+after reset, ``o_pready`` is high in R+1 together with ``o_pslverr``, and
+``o_prdata`` is zero. Such a transfer has no effect, so no register is
+written and no command of ``CTRL`` is carried out.
+
 Because the key unit outside the block is not reset with it, its stream may
 still hold words of the packet that was running. The block therefore leaves
 reset with ``STATUS.FLUSH_REQ`` set. While it is set, ``o_sts_tready`` is low
@@ -342,6 +350,8 @@ Requests that meet
      - no effect
    * - CIR window read while busy
      - PSLVERR, data zero, no effect on the datapath
+   * - reset during an APB transfer, or during its setup cycle
+     - the transfer ends after reset with PSLVERR and no effect, in the cycle given under Reset
    * - register write during a packet
      - programmed set only; the active set is unchanged until the next START
    * - FLUSH and START in one write

@@ -38,6 +38,14 @@ is visible from S+2. ``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven
 from flops. ``o_pready`` and ``o_irq`` are also gated with ``i_rst_n``, so they
 are low in every cycle of reset, including the first.
 
+Reset clears the completion flop and the wait-state count, so a transfer whose
+setup cycle came before or inside a reset has no completion pending after it.
+An access cycle (``i_psel`` and ``i_penable`` high) outside reset with no
+completion pending and no wait state left is completed in the next cycle with
+PSLVERR and ``o_prdata`` zero. It writes no register, issues no command and
+drives no CIR request, because writes and commands are decided only in a setup
+cycle.
+
 Byte strobes select the bytes written on every read-write register, on
 ``EVENTS`` and on ``CTRL``. A byte whose strobe is low keeps its old value. A
 CTRL command acts only when ``i_pstrb[0]`` is set. ``CNT_FALSE_DET``,
@@ -291,4 +299,5 @@ pending command, and loads both the programmed set and ``o_cfg`` with the
 reset values of the register map. ``EVENTS``, ``IRQ_EN``, the counters,
 ``CIR_SEL``, ``SYSTIME_HI`` and ``RESULT_VALID`` are cleared, and the system
 time is zero in the first cycle after reset. A transfer whose setup cycle is
-that first cycle completes normally.
+that first cycle completes normally. A transfer left open by the reset ends
+with PSLVERR, as described under Register port.

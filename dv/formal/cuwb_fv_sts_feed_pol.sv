@@ -87,7 +87,7 @@ module cuwb_fv_sts_feed_pol
   assign words   = WORD_W'((seg_count_m1_r + 1) * seg_len_r * 2);
 
   always_ff @(posedge i_clk) begin
-    abort_r <= i_abort;
+    abort_r <= i_abort && i_rst_n;
     if (!i_rst_n || i_arm || i_abort) begin
       pushed_r <= '0;
       used_r   <= '0;

@@ -21,13 +21,15 @@ module cuwb_sva_sts_feed_pol
   int unsigned pushed_r;
   int unsigned used_r;
   int unsigned pulses;
+  int unsigned limit_r;
   logic abort_r;
   logic expected;
 
   assign pulses = (32'(i_seg_count_m1) + 1) * 32'(i_seg_len) * 64;
 
   always_ff @(posedge i_clk) begin
-    abort_r <= i_abort;
+    abort_r <= i_abort && i_rst_n;
+    limit_r <= pulses / 32;
     if (!i_rst_n || i_arm || i_abort) begin
       pushed_r <= 0;
       used_r   <= 0;
@@ -51,7 +53,9 @@ module cuwb_sva_sts_feed_pol
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_consume |-> used_r < pulses);
   a_pol_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> used_r == pulses || abort_r);
+  // the arm cycle still holds the count of the packet before, so it is held to that packet's limit
   a_pol_words :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pushed_r <= pulses / 32);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pushed_r <= (i_arm ? limit_r : pulses / 32));
 
 endmodule

@@ -226,7 +226,13 @@ module cuwb_csr_pkt
   ));
 
   // active set held through the packet
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ctrl.arm |-> $stable(o_cfg));
+  // the first cycle after a reset compares with the reset values, because the
+  // sample before it was taken inside the reset
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ctrl.arm |-> ($past(
+      i_rst_n
+  ) ? $stable(
+      o_cfg
+  ) : o_cfg == CFG_RESET));
 
   // units idle within 16 cycles of the abort pulse
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

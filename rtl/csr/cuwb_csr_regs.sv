@@ -83,6 +83,7 @@ module cuwb_csr_regs
 
   // transfer state
   logic                     setup;
+  logic                     stray;
   addr_t                    addr;
   word_t                    rd_word;
   logic                     mapped;
@@ -104,6 +105,9 @@ module cuwb_csr_regs
   word_t                    write_word;
 
   assign setup = i_psel && !i_penable;
+
+  // an access phase with no completion pending had its setup cut by a reset
+  assign stray = i_psel && i_penable && !pready_r && wait_r == '0;
   assign addr  = {i_paddr[APB_ADDR_W-1:2], 2'b00};
 
   // word views of the programmed set
@@ -293,6 +297,11 @@ module cuwb_csr_regs
           default: prdata_r <= '0;
         endcase
       end
+    end else if (stray) begin
+      pready_r  <= 1'b1;
+      pslverr_r <= 1'b1;
+      prdata_r  <= '0;
+      write_r   <= 1'b0;
     end else begin
       pready_r  <= 1'b0;
       pslverr_r <= 1'b0;
@@ -524,6 +533,10 @@ module cuwb_csr_regs
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && !i_penable |=> i_psel && i_penable);
+
+  // an access cut by a reset ends with an error and no write
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stray |=> o_pready && o_pslverr && o_prdata == '0 && !write_go);
 
   // cir window
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cir_rd.en |-> !i_busy);
