@@ -60,11 +60,11 @@ Top-level cases
    * - Peak position
      - confirmed peak lag near 0 and near N - 1 with the first path 20 to 30 ns ahead, an STS window that starts 440 samples ahead of the STS offset
    * - Resets
-     - reset in acquisition, SFD search, each segment and the result, with an APB access and a beat offered in the first cycle after reset, FLUSH required before START while the key unit still offers old words
+     - reset in acquisition, SFD search, each segment and the result, with an APB access and a beat offered in the first cycle after reset, FLUSH required before START while the key unit still offers old words, a reset of one cycle in an idle block after DONE and in segment 0, APB transfers held across a reset of 2 to 5 cycles
    * - Aborts
      - ABORT in every phase, in the cycles around confirmation, match and result, START with ABORT in one write
    * - Stream errors
-     - underrun in mid-segment, early and late TLAST, stale beats after a timeout and an abort, extra beats after the last needed word, ADC gap, each followed by a packet whose polarities must match exactly
+     - underrun in mid-segment, early and late TLAST, stale beats after a timeout and an abort, extra beats after the last needed word, ADC gap, each followed by a packet whose polarities must match exactly, a packet of 32 words right after one of 64 words
    * - Acquisition errors
      - SFD timeout after a false preamble detection followed by a good packet in the same receive window, a decoy preamble without SFD whose search ends by preamble loss well before ``SFD_TIMEOUT``, receive timeout in the acquisition and in the SFD search
    * - Hostile input
@@ -404,6 +404,15 @@ run through the same testbench.
    * - Reset in every phase, access in the first cycle after reset, FLUSH_REQ, FLUSH with START in one write
      - ``los_l31_d4_reset_phases``, ``los_l31_d4_seg2_reset``, the start of every case
      - reset values, START refused until FLUSH, the next packet exact, port assertions in reset
+   * - Reset of one cycle
+     - ``los_l31_d4_reset1_done`` (400 cycles after DONE), ``los_l31_d4_reset1_seg0`` (segment 0)
+     - the first access in the first cycle after reset without wait state, reset values, START refused until FLUSH, the next packet exact, every bound assertion
+   * - APB transfer held across reset
+     - ``los_l31_d4_apb_reset_access`` (STATUS read, reset of 2 cycles from the access cycle), ``los_l31_d4_apb_reset_wait`` (CIR window read, reset of 5 cycles from its second wait state), ``los_l31_d4_apb_reset_setup`` (STATUS read whose setup cycle is the last of a reset of 3 cycles), ``los_l31_d4_apb_reset_write`` (IRQ_EN write, reset of 4 cycles from the access cycle), ``los_l31_d4_apb_reset_write_setup`` (``CTRL.FLUSH`` write whose setup cycle is the last of a reset of 2 cycles)
+     - ``o_pready`` low in every reset cycle, PREADY with PSLVERR and zero read data in one of the first ``APB_RESET_READY_MAX`` (4) cycles after reset, STATUS, EVENTS and IRQ_EN at their reset values, the next access without wait state
+   * - Polarity stream shorter than the previous packet's
+     - ``los_l31_d4_seg1_after_seg2`` (two segments of 64 words, then without reset the case's one segment of 32 words)
+     - model for both packets, the first on the case's stimulus with ``SEG_COUNT`` raised and filler words, truth, polarity-order assertion
    * - Register map, write masks, byte strobes, PSLVERR, wait states, ``i_pprot`` and ``i_paddr`` bits 1:0 ignored
      - ``los_l31_d4_registers``, ``regs_check``
      - interface register map, ``sw/cuwb_regs.h``

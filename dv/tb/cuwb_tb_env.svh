@@ -51,12 +51,20 @@ class tb_env;
   // still shows the outputs of the packet that was running. With
   // keep_stream the key unit is not reset and goes on offering its words.
   task reset(int cycles, bit keep_stream = 0);
+    apb.idle();
+    enter_reset(keep_stream);
+    repeat (cycles) @(posedge sys.clk);
+    leave_reset(keep_stream);
+  endtask
+
+  function void enter_reset(bit keep_stream);
     adc.stop();
     adc.arm_expected = 0;
     if (!keep_stream) sts.restart();
-    apb.idle();
     sys.rst_n <= 1'b0;
-    repeat (cycles) @(posedge sys.clk);
+  endfunction
+
+  function void leave_reset(bit keep_stream);
     sts_mon.accepted = 0;
     if (!keep_stream) sts_mon.index = 0;
     sts_mon.allow_ready = 0;
@@ -65,7 +73,7 @@ class tb_env;
     irq_mon.hold_seen = 0;
     irq_mon.hold_before_start = 0;
     sys.rst_n <= 1'b1;
-  endtask
+  endfunction
 
   task after_reset();
     logic [31:0] data;
@@ -609,8 +617,9 @@ class tb_env;
   endtask
 
   // Reset in mid-packet while the key unit goes on offering the old
-  // packet's words, including in the first cycle after reset.
-  task reset_step(string point, string recovery);
+  // packet's words, including in the first cycle after reset. A point past
+  // DONE resets an idle block once the packet has been checked.
+  task reset_step(string point, string recovery, int width);
     logic [31:0] data;
     longint cycle;
     int phase;
@@ -619,12 +628,20 @@ class tb_env;
     cycle = point_cycle(point, phase);
     if (cycle < 0) return;
     reach(cycle, phase);
+    if (cycle > done_at + 2) begin
+      finish_packet(0, 0, tc.sts_data.size());
+      if (sys.cycle + 1 > arm_cycle() + cycle)
+        sb.fail("reset scheduled", $sformatf("cycle A+%0d", cycle),
+                $sformatf("bus busy until A+%0d", sys.cycle + 1 - arm_cycle()));
+    end
     while (sys.cycle + 1 < arm_cycle() + cycle) @(posedge sys.clk);
-    reset(4, 1);
+    $display("INFO case %s reset from the clock edge at %0t, width %0d", tc.name, $time, width);
+    reset(width, 1);
     if (phase > 0) cov.ended(packet_end_e'(END_RESET_ACQ + phase - 1));
 
     apb.read(REG_ID, data);
     sb.check("ID in the first cycle after reset", ID_VALUE, data);
+    sb.check("ID read in the first cycle after reset without wait state", 1, apb.last_waited);
     sb.check_bit("key unit offering a beat after reset", 1'b1, axis_vif.tvalid);
     apb.read(REG_STATUS, data);
     sb.check("STATUS after reset", 32'h1 << STATUS_FLUSH_REQ, data);
@@ -937,6 +954,183 @@ class tb_env;
     end_of_step();
   endtask
 
+  // An APB transfer held across a reset. The requester is not reset with
+  // the block, so it keeps PSEL and PENABLE high until PREADY. Cycles are
+  // counted from the setup cycle, and the reset covers cycles first to
+  // first + width - 1.
+  task bus_reset_step(string transfer, int width);
+    bit write = 0;
+    logic [11:0] addr;
+    logic [31:0] wdata = 0;
+    int first;
+    int last;
+    int completed;
+    bit ready = 0;
+    bit err;
+    logic [31:0] rdata;
+    logic [31:0] data;
+
+    case (transfer)
+      "status": begin
+        addr = REG_STATUS;
+        first = 1;
+      end
+      "cir": begin
+        addr = REG_CIR_WIN;
+        first = 2;
+      end
+      "statussetup": begin
+        addr = REG_STATUS;
+        first = 1 - width;
+      end
+      "irqen": begin
+        write = 1;
+        addr = REG_IRQ_EN;
+        wdata = EV_ALL;
+        first = 1;
+      end
+      "flushsetup": begin
+        write = 1;
+        addr = REG_CTRL;
+        wdata = CTRL_FLUSH;
+        first = 1 - width;
+      end
+      default: begin
+        sb.fail("bus reset step", "status, cir, statussetup, irqen or flushsetup", transfer);
+        return;
+      end
+    endcase
+    if (width < 1) begin
+      sb.fail("bus reset step", "a reset width of at least one cycle", $sformatf("%0d", width));
+      return;
+    end
+    last = first + width - 1;
+
+    // One cycle per pass, driven after the edge that starts it. APB4 has no
+    // way to abandon the transfer, so a bus that hangs is left to the
+    // watchdog.
+    @(posedge sys.clk);
+    for (int k = first < 0 ? first : 0; !ready; k++) begin
+      if (k == first) enter_reset(0);
+      if (k == last + 1) leave_reset(0);
+      if (k >= 0) begin
+        apb.vif.psel <= 1'b1;
+        apb.vif.penable <= k >= 1;
+        apb.vif.pwrite <= write;
+        apb.vif.paddr <= addr;
+        apb.vif.pwdata <= wdata;
+        apb.vif.pstrb <= write ? 4'hF : 4'h0;
+        apb.vif.pprot <= 3'h0;
+      end
+      @(posedge sys.clk);
+      if (k >= first && k <= last) begin
+        sb.check_bit($sformatf("o_pready low in reset cycle %0d of %0d", k - first + 1, width), 1'b0,
+                     apb_vif.pready);
+        continue;
+      end
+      if (k >= 1 && apb_vif.pready === 1'b1) begin
+        ready = 1;
+        completed = k;
+        err = apb_vif.pslverr;
+        rdata = apb_vif.prdata;
+      end
+      if (k == last + 4096)
+        sb.fail("PREADY of the transfer held across reset", $sformatf("within %0d cycles after reset",
+                APB_RESET_READY_MAX), "none within 4096 cycles");
+    end
+    $display("INFO case %s held %s, reset in cycles S%0d to S%0d, PREADY in cycle S%0d", tc.name, transfer, first,
+             last, completed);
+    apb.idle();
+    if (completed < first) begin
+      sb.fail("transfer held across reset", "PREADY after reset", $sformatf("PREADY in cycle S%0d", completed));
+    end else begin
+      sb.check_at_most("cycles from the end of reset to PREADY of the held transfer", APB_RESET_READY_MAX,
+                       completed - last);
+      sb.check_bit("PSLVERR of the transfer held across reset", 1'b1, err);
+      if (!write) sb.check("read data of the transfer held across reset", 0, rdata);
+    end
+
+    // the next access is an ordinary one
+    apb.read(REG_ID, data);
+    sb.check("ID after the held transfer", ID_VALUE, data);
+    sb.check("ID read after the held transfer without wait state", 1, apb.last_waited);
+
+    // the held transfer had no effect
+    apb.read(REG_STATUS, data);
+    sb.check("STATUS after the held transfer", 32'h1 << STATUS_FLUSH_REQ, data);
+    apb.read(REG_EVENTS, data);
+    sb.check("EVENTS after the held transfer", 0, data);
+    apb.read(REG_IRQ_EN, data);
+    sb.check("IRQ_EN after the held transfer", 0, data);
+    sb.check_bit("o_irq after the held transfer", 1'b0, apb_vif.irq);
+
+    // firmware recovery
+    key_unit_reset();
+    apb.write(REG_CTRL, CTRL_FLUSH);
+    apb.read(REG_STATUS, data);
+    sb.check("STATUS after FLUSH", 0, data);
+  endtask
+
+  // A packet of seg_count segments whose polarity stream is longer than the
+  // case's own, run to DONE, so that the case's packet follows it without a
+  // reset. Its stimulus is the case's with SEG_COUNT raised and filler words
+  // after the case's polarities, and the model runs on that copy.
+  task longer_step(int seg_count);
+    string dir = {tc.stim_dir, "/longer"};
+    string case_dir = tc.stim_dir;
+    int unsigned sts_cfg = tc.programmed(REG_STS_CFG, 32'h2000_1000);
+    int seg_len = int'((sts_cfg >> 8) & 32'h1FF);
+    int words = seg_count * seg_len * 2;
+    logic [31:0] events;
+    int unsigned cir_words[];
+    int fd;
+
+    if (seg_count < 1 || seg_count > 4 || words <= tc.sts_data.size()) begin
+      sb.fail("longer step", $sformatf("more than the case's %0d words", tc.sts_data.size()),
+              $sformatf("%0d segments of %0d words", seg_count, seg_len * 2));
+      return;
+    end
+    if ($system($sformatf("mkdir -p %s && cp %s/adc.txt %s/truth.txt %s/", dir, case_dir, case_dir, dir)) != 0) begin
+      sb.fail("longer step", $sformatf("stimulus copied to %s", dir), "copy failed");
+      return;
+    end
+    if ($system($sformatf("cp %s/regs.txt %s/regs.txt", case_dir, dir)) != 0) begin
+      sb.fail("longer step", $sformatf("registers copied to %s", dir), "copy failed");
+      return;
+    end
+    fd = $fopen({dir, "/regs.txt"}, "a");
+    if (fd == 0) begin
+      sb.fail("longer step", $sformatf("%s/regs.txt opened", dir), "open failed");
+      return;
+    end
+    $fdisplay(fd, "%03h %08h", REG_STS_CFG, (sts_cfg & ~32'h3) | 32'(seg_count - 1));
+    $fclose(fd);
+    sts.tlast_beat = words - 1;
+    fd = $fopen({dir, "/sts.txt"}, "w");
+    if (fd == 0) begin
+      sb.fail("longer step", $sformatf("%s/sts.txt opened", dir), "open failed");
+      sts.tlast_beat = -1;
+      return;
+    end
+    for (int i = 0; i < words; i++) $fdisplay(fd, "%08h %0d", sts.beat_data(i), sts.beat_last(i));
+    $fclose(fd);
+
+    tc.reg_addr.push_back(REG_STS_CFG);
+    tc.reg_data.push_back((sts_cfg & ~32'h3) | 32'(seg_count - 1));
+    tc.stim_dir = dir;
+    program_and_start();
+    finish_packet(0, 0, words);
+    apb.read(REG_EVENTS, events);
+    sb.check("EVENTS DONE of the longer packet", EV_DONE, events & EV_DONE);
+    if (model.ok && model.sts_cir_known())
+      for (int field = 0; field < 4; field++) compare_cir(1, field, CIR_STS_TAPS, cir_words);
+    tc.stim_dir = case_dir;
+    void'(tc.reg_addr.pop_back());
+    void'(tc.reg_data.pop_back());
+    sts.tlast_beat = -1;
+    end_of_step();
+  endtask
+
   task run_step(string step);
     string parts[$];
 
@@ -945,7 +1139,9 @@ class tb_env;
     sb.step = step;
     $display("INFO case %s step %s from cycle %0d", tc.name, step, sys.cycle);
     case (parts[0])
-      "reset": reset_step(parts[1], parts[2]);
+      "reset": reset_step(parts[1], parts[2], parts.size() > 3 ? parts[3].atoi() : 4);
+      "busreset": bus_reset_step(parts[1], parts[2].atoi());
+      "longer": longer_step(parts[1].atoi());
       "abort": abort_step(parts[1], 0, parts[2]);
       "startabort": abort_step(parts[1], 1, parts[2]);
       "tlastearly", "tlastlate", "underrun", "rxtimeout", "adcgap": stream_step(parts[0], parts[1]);
