@@ -409,7 +409,7 @@ run through the same testbench.
      - the first access in the first cycle after reset without wait state, reset values, START refused until FLUSH, the next packet exact, every bound assertion
    * - APB transfer held across reset
      - ``los_l31_d4_apb_reset_access`` (STATUS read, reset of 2 cycles from the access cycle), ``los_l31_d4_apb_reset_wait`` (CIR window read, reset of 5 cycles from its second wait state), ``los_l31_d4_apb_reset_setup`` (STATUS read whose setup cycle is the last of a reset of 3 cycles), ``los_l31_d4_apb_reset_write`` (IRQ_EN write, reset of 4 cycles from the access cycle), ``los_l31_d4_apb_reset_write_setup`` (``CTRL.FLUSH`` write whose setup cycle is the last of a reset of 2 cycles)
-     - ``o_pready`` low in every reset cycle, PREADY with PSLVERR and zero read data in one of the first ``APB_RESET_READY_MAX`` (4) cycles after reset, STATUS, EVENTS and IRQ_EN at their reset values, the next access without wait state
+     - ``o_pready`` low in every reset cycle, PREADY with PSLVERR and zero read data in the second cycle after reset (R+1, ``APB_RESET_READY``), STATUS, EVENTS and IRQ_EN at their reset values, the next access without wait state
    * - Polarity stream shorter than the previous packet's
      - ``los_l31_d4_seg1_after_seg2`` (a packet of two segments and 64 words, then without reset the case's packet of one segment and 32 words)
      - model for both packets, the first on the case's stimulus with ``SEG_COUNT`` raised and filler words, truth, polarity-order assertion

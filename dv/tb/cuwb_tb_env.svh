@@ -1035,8 +1035,8 @@ class tb_env;
         rdata = apb_vif.prdata;
       end
       if (k == last + 4096)
-        sb.fail("PREADY of the transfer held across reset", $sformatf("within %0d cycles after reset",
-                APB_RESET_READY_MAX), "none within 4096 cycles");
+        sb.fail("PREADY of the transfer held across reset", $sformatf("%0d cycles after the last reset cycle",
+                APB_RESET_READY), "none within 4096 cycles");
     end
     $display("INFO case %s held %s, reset in cycles S%0d to S%0d, PREADY in cycle S%0d", tc.name, transfer, first,
              last, completed);
@@ -1044,8 +1044,8 @@ class tb_env;
     if (completed < first) begin
       sb.fail("transfer held across reset", "PREADY after reset", $sformatf("PREADY in cycle S%0d", completed));
     end else begin
-      sb.check_at_most("cycles from the end of reset to PREADY of the held transfer", APB_RESET_READY_MAX,
-                       completed - last);
+      sb.check("cycles from the last reset cycle to PREADY of the held transfer", APB_RESET_READY,
+               completed - last);
       sb.check_bit("PSLVERR of the transfer held across reset", 1'b1, err);
       if (!write) sb.check("read data of the transfer held across reset", 0, rdata);
     end

@@ -83,8 +83,9 @@ package cuwb_tb_pkg;
   // every unit idle within 16 cycles of the abort pulse, BUSY clear one cycle later
   localparam int ABORT_BUSY_MAX = 18;
 
-  // an APB transfer held across reset completes in one of the first cycles after it
-  localparam int APB_RESET_READY_MAX = 4;
+  // cycles from the last reset cycle to PREADY of a transfer held across reset
+  // (PREADY in R+1, with R the first cycle after reset)
+  localparam int APB_RESET_READY = 2;
 
   `include "cuwb_tb_regs.svh"
 
