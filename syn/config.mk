@@ -53,6 +53,13 @@ PNR_PARAMS_cuwb_seg_comb_csa = COUNT 18 W 54 STAGES 2
 ifeq ($(DESIGN_NAME),cuwb_fe_delay)
 export CORE_UTILIZATION = 20
 endif
+# The outputs of the blanking stage come straight from flops. Their hold at
+# BC drops by about 10 ps from global routing to the routed design, because
+# the clock tree estimated at global routing is slower than the routed one,
+# so hold is repaired with a wider margin.
+ifeq ($(DESIGN_NAME),cuwb_fe_blank_dc)
+export HOLD_SLACK_MARGIN = 25
+endif
 
 ifeq ($(REDUCED_SIZES),1)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
