@@ -17,6 +17,7 @@ module cuwb_fp
     input  feed_evt_t i_feed_evt,
     input  fe_evt_t   i_fe_evt,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      i_noncoh,
     output pre_fp_t   o_pre_fp,
     output fp_res_t   o_res
 );
@@ -33,6 +34,7 @@ module cuwb_fp
   localparam int HIST = 9;
   localparam int KEY_W = SIDX_W + 1;
   localparam int SFD_SPAN_W = LAG_W + 1 + SFD_LEN_W;
+  localparam int PASS_W = $clog2(PRE_BLK_MAX) + 1;
 
   typedef struct packed {
     logic             first;
@@ -89,12 +91,14 @@ module cuwb_fp
   logic        [   CODE_W-1:0]             cons_r;
   logic                                    pass_end_r;
   logic                                    pass_sts_r;
+  logic                                    noncoh_r;
 
   // evaluation
   logic                                    eval_busy;
   logic                                    eval_pre_valid;
   logic                                    eval_pre_found;
   logic        [    LAG_W-1:0]             eval_pre_tap;
+  logic        [   CODE_W-1:0]             eval_pre_pow;
   fp_res_t                                 eval_res;
 
   // timestamp base
@@ -122,6 +126,8 @@ module cuwb_fp
   logic        [     LAG_W-1:0]            pass_lag_r;
   logic        [     KEY_W-1:0]            blk_end_r;
   logic        [     KEY_W-1:0]            pass_key_r;
+  logic        [    PASS_W-1:0]            pass_count_r;
+  logic        [    PASS_W-1:0]            pass_n_r;
 
   // preamble results and first path
   logic                                    pre_start;
@@ -131,15 +137,23 @@ module cuwb_fp
   logic        [      HIST-1:0]            hist_valid_r;
   logic        [      HIST-1:0][LAG_W-1:0] hist_tap_r;
   logic        [      HIST-1:0][KEY_W-1:0] hist_key_r;
+  logic        [      HIST-1:0][CODE_W-1:0] hist_pow_r;
+  logic        [      HIST-1:0][PASS_W-1:0] hist_n_r;
   logic                                    match_first;
   logic                                    matched_r;
   logic                                    select_r;
   logic        [      HIST-1:0]            eligible_r;
   logic                                    found;
   logic        [     LAG_W-1:0]            found_tap;
+  logic        [    CODE_W-1:0]            found_pow;
+  logic        [    PASS_W-1:0]            found_n;
   logic                                    frozen_r;
   logic                                    frozen_found_r;
   logic        [     LAG_W-1:0]            frozen_tap_r;
+  logic        [    CODE_W-1:0]            frozen_pow_r;
+  logic        [    PASS_W-1:0]            frozen_n_r;
+  logic                                    pre_none;
+  logic                                    level_short;
 
   assign flush = i_ctrl.abort || i_ctrl.arm;
 
@@ -283,6 +297,12 @@ module cuwb_fp
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (mean_start) begin
+      noncoh_r <= i_noncoh;
+    end
+  end
+
   cuwb_fp_eval #(
       .SPAN(SPAN),
       .BINS(BINS)
@@ -303,10 +323,13 @@ module cuwb_fp
       .i_cons     (cons_r),
       .i_ts_base  (ts_base_r),
       .i_frac_term(frac_term_r),
+      .i_pre_none (pre_none),
+      .i_short    (level_short),
       .o_busy     (eval_busy),
       .o_pre_valid(eval_pre_valid),
       .o_pre_found(eval_pre_found),
       .o_pre_tap  (eval_pre_tap),
+      .o_pre_pow  (eval_pre_pow),
       .o_res      (eval_res)
   );
 
@@ -336,6 +359,21 @@ module cuwb_fp
     end
     blk_end_r  <= pass_base_r + KEY_W'(pass_lag_r);
     pass_key_r <= blk_end_r + KEY_W'(sfd_span_r);
+  end
+
+  // passes since arm, abort or timeout, a pass that starts with the timeout is dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || i_sfd_evt.timeout) begin
+      pass_count_r <= '0;
+    end else if (pre_start) begin
+      pass_count_r <= pass_count_r + PASS_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pre_start) begin
+      pass_n_r <= pass_count_r + PASS_W'(1);
+    end
   end
 
   // kept results, newest first, none taken from the match on
@@ -374,6 +412,8 @@ module cuwb_fp
     if (push) begin
       hist_tap_r <= {hist_tap_r[HIST-2:0], eval_pre_tap};
       hist_key_r <= {hist_key_r[HIST-2:0], pass_key_r};
+      hist_pow_r <= {hist_pow_r[HIST-2:0], eval_pre_pow};
+      hist_n_r   <= {hist_n_r[HIST-2:0], pass_n_r};
     end
   end
 
@@ -389,10 +429,14 @@ module cuwb_fp
   always_comb begin
     found     = 1'b0;
     found_tap = peak_tap_r;
+    found_pow = '0;
+    found_n   = '0;
     for (int i = HIST - 1; i >= 0; i--) begin
       if (eligible_r[i]) begin
         found     = 1'b1;
         found_tap = hist_tap_r[i];
+        found_pow = hist_pow_r[i];
+        found_n   = hist_n_r[i];
       end
     end
   end
@@ -403,6 +447,8 @@ module cuwb_fp
       select_r       <= 1'b0;
       frozen_r       <= 1'b0;
       frozen_found_r <= 1'b0;
+      frozen_pow_r   <= '0;
+      frozen_n_r     <= '0;
     end else begin
       if (match_first) begin
         matched_r <= 1'b1;
@@ -411,6 +457,8 @@ module cuwb_fp
       if (select_r) begin
         frozen_r       <= 1'b1;
         frozen_found_r <= found;
+        frozen_pow_r   <= found_pow;
+        frozen_n_r     <= found_n;
       end
     end
   end
@@ -420,6 +468,20 @@ module cuwb_fp
       frozen_tap_r <= found_tap;
     end
   end
+
+  assign pre_none = frozen_r && !frozen_found_r;
+
+  // sts power per pulse at the preamble first path against the preamble
+  cuwb_fp_level u_level (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (i_cfg),
+      .i_pre_pow(frozen_pow_r),
+      .i_pre_n  (frozen_n_r),
+      .i_cons   (cons_r),
+      .i_noncoh (noncoh_r),
+      .o_short  (level_short)
+  );
 
   // slip and window base are static long before the sts pass ends
   always_ff @(posedge i_clk) begin
@@ -477,16 +539,28 @@ module cuwb_fp
   always_comb begin
     o_res          = eval_res;
     o_res.pre_fp   = frozen_r ? frozen_tap_r : '0;
-    o_res.pre_none = frozen_r && !frozen_found_r;
+    o_res.pre_none = pre_none;
     o_res.idle     = !flight_r && !eval_busy;
   end
 
 `ifndef SYNTHESIS
+  localparam int LEVEL_SETTLE = 11;
+
   logic [SPAN_W:0] span_count_r;
+  logic [     3:0] settle_r;
 
   always_ff @(posedge i_clk) begin
     if (code_valid) begin
       span_count_r <= (code_info.first ? '0 : span_count_r) + (SPAN_W + 1)'(code_info.in_span);
+    end
+  end
+
+  // cycles since the freeze, for the levels of the consistency rule
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || select_r) begin
+      settle_r <= '0;
+    end else if (settle_r != '1) begin
+      settle_r <= settle_r + 4'd1;
     end
   end
 
@@ -566,8 +640,43 @@ module cuwb_fp
   assert property (p_frozen_held);
   a_frozen_above_base :
   assert property (p_frozen_above_base);
+  property p_pass_limit;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      pre_start && !flush && !i_sfd_evt.timeout |-> pass_count_r < PASS_W'(PRE_BLK_MAX);
+  endproperty
+  property p_push_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      push |-> pass_n_r >= PASS_W'(1) && pass_n_r <= PASS_W'(PRE_BLK_MAX);
+  endproperty
+  property p_hist_count_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      hist_valid_r[1] |-> hist_n_r[1] < hist_n_r[0];
+  endproperty
+  property p_pre_pow_held;
+    @(posedge i_clk) disable iff (!i_rst_n) eval_pre_valid |-> !$past(code_valid);
+  endproperty
+  property p_level_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) o_res.done |-> settle_r >= 4'(LEVEL_SETTLE);
+  endproperty
+  property p_frozen_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      frozen_r |-> (frozen_found_r ? frozen_n_r >= PASS_W'(1) && frozen_n_r <= PASS_W'(PRE_BLK_MAX)
+                                    : frozen_n_r == '0 && frozen_pow_r == '0);
+  endproperty
   a_pre_busy_preamble :
   assert property (p_pre_busy_preamble);
+  a_pass_limit :
+  assert property (p_pass_limit);
+  a_push_count :
+  assert property (p_push_count);
+  a_hist_count_order :
+  assert property (p_hist_count_order);
+  a_pre_pow_held :
+  assert property (p_pre_pow_held);
+  a_level_settled :
+  assert property (p_level_settled);
+  a_frozen_count :
+  assert property (p_frozen_count);
 `endif
 
 endmodule

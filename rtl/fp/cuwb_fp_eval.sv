@@ -33,10 +33,13 @@ module cuwb_fp_eval
     input  logic        [  CODE_W-1:0]             i_cons,
     input  logic signed [  BASE_W-1:0]             i_ts_base,
     input  logic signed [SUBTAP_W+1:0]             i_frac_term,
+    input  logic                                   i_pre_none,
+    input  logic                                   i_short,
     output logic                                   o_busy,
     output logic                                   o_pre_valid,
     output logic                                   o_pre_found,
     output logic        [   LAG_W-1:0]             o_pre_tap,
+    output logic        [  CODE_W-1:0]             o_pre_pow,
     output fp_res_t                                o_res
 );
 
@@ -562,7 +565,8 @@ module cuwb_fp_eval
       res_r <= '0;
     end else if (state_r == ST_FINISH) begin
       res_r.no_fp        <= no_fp;
-      res_r.inconsistent <= no_fp || cons_mag_r > {i_cfg.cons_taps, 6'd0} || i_cons < cons_thr_r;
+      res_r.inconsistent <= no_fp || i_pre_none || cons_mag_r > {i_cfg.cons_taps, 6'd0} ||
+                            i_cons < cons_thr_r || i_short;
       res_r.ts_rel       <= no_fp ? '0 : {(TS_W - SUBTAP_W)'(ts_whole_r), ts_frac_r[SUBTAP_W-1:0]};
       res_r.fp_tap       <= no_fp ? '0 : pos_r[POS_W-1:SUBTAP_W];
       res_r.fp_frac      <= no_fp ? '0 : pos_r[SUBTAP_W-1:0];
@@ -594,6 +598,9 @@ module cuwb_fp_eval
   assign o_pre_valid = pre_valid_r;
   assign o_pre_found = pre_found_r;
   assign o_pre_tap   = pre_tap_r;
+
+  // the span is not written again before the result is taken
+  assign o_pre_pow   = i_span[fp_idx_r];
 
   always_comb begin
     o_res      = res_r;

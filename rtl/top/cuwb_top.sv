@@ -173,6 +173,7 @@ module cuwb_top
     .i_sfd_evt (sfd_evt),
     .i_feed_evt(feed_evt),
     .i_fe_evt  (fe_evt),
+    .i_noncoh  (comb_res.noncoh),
     .o_pre_fp  (pre_fp),
     .o_res     (fp_res)
   );
