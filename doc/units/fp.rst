@@ -546,6 +546,11 @@ The figures are fixed and do not depend on the data or the configuration.
 ``o_res.idle`` is low from the cycle after the
 first tap of a pass is valid at the input until the figures above.
 
+The level ``Lpre`` of the consistency rule is formed from ``pre_pow`` and
+``pre_n`` in the cycles after the freeze and is complete in cycle ``M + 12``.
+An STS pass must therefore have its ``done`` in cycle ``M + 13`` or later,
+which always holds in the block, where the STS pass starts long after the match.
+
 Arm and abort
 -------------
 
