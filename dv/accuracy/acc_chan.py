@@ -49,9 +49,9 @@ SWEEP_PSR = 328
 SWEEP_CONF_FACTOR = 0x70
 SWEEP_LAG_TOL = 0
 
-# early path ahead of the true first path, in ns and dB below the strongest path
+# early path ahead of the true first path, in ns and dB above the strongest path
 EARLY_ADVANCE_NS = (10.0, 25.0)
-EARLY_BELOW_DB = (0.0, 6.0)
+EARLY_ABOVE_DB = (-6.0, 20.0)
 
 # late peaks for the latency cases
 LATENCY = [
@@ -90,8 +90,10 @@ def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):
         spec = LATENCY[index]
         case.update(name=spec["name"], win_pre=spec["win_pre"], seg_count=spec["seg_count"],
                     gap=spec["gap"], peak_delay_ns_min=spec["peak_ns"], peak_delay_ns_max=spec["peak_ns"])
-    if kind in ("noise", "early", "latency"):
+    if kind in ("noise", "early", "nokey", "latency"):
         case["fp_check"] = 0
+    if kind == "nokey":
+        case["sts_nokey"] = 1
     draw = np.random.default_rng([seed, 0x3C])
     if kind == "cw":
         case.update(cw_sig_db=CW_SIG_DB, cw_freq_mhz=round(float(draw.uniform(-CW_FREQ_MHZ_MAX, CW_FREQ_MHZ_MAX)), 3))
@@ -189,7 +191,7 @@ def run_generate(case, kind, attack, capture, receive_cache=None):
         fake = amps.copy()
         fake[-pulses:] = attack["polarity"]
         strongest = np.max(np.abs(gains))
-        gain = strongest * 10 ** (-attack["below_db"] / 20) * np.exp(2j * np.pi * attack["phase"])
+        gain = strongest * 10 ** (attack["above_db"] / 20) * np.exp(2j * np.pi * attack["phase"])
         lead = 64
         delay = delays[0] - attack["advance_ns"] / SAMPLE_NS + lead
         early = original_receive(case_, chips, fake, np.array([delay]), np.array([gain]), total_chips)
@@ -210,7 +212,7 @@ def make_attack(case):
     rng = np.random.default_rng([case["seed"], 0xEA41])
     return {
         "advance_ns": float(rng.uniform(*EARLY_ADVANCE_NS)),
-        "below_db": float(rng.uniform(*EARLY_BELOW_DB)),
+        "above_db": float(rng.uniform(*EARLY_ABOVE_DB)),
         "phase": float(rng.uniform()),
         "polarity": rng.choice([-1.0, 1.0], size=chan.sts_pulse_count(case)),
     }
@@ -246,5 +248,5 @@ def generate(case, kind, folder, capture=None):
     }
     if attack is not None:
         info["early_advance_ns"] = attack["advance_ns"]
-        info["early_below_db"] = attack["below_db"]
+        info["early_above_db"] = attack["above_db"]
     return result, final_case, info

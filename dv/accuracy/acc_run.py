@@ -21,13 +21,15 @@ FP_TOL_NS = 0.3
 RANGING_TARGET = 0.95
 NO_FP_TARGET = 0.99
 EARLY_TARGET = 0.99
+NOKEY_TARGET = 0.99
 LATENCY_MAX = 1024
 CIR_SIGMAS = 6.0
 
-SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000}
+SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000,
+             "nokey": 700000}
 FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY), "cw": 2000,
-               "sat": 2000}
-CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0}
+               "sat": 2000, "nokey": 1000}
+CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4}
 RANGED = ("ranging",) + acc_chan.HOSTILE_KINDS
 
 SIM_TIMEOUT_S = 600
@@ -114,6 +116,10 @@ def parse_model(text):
         if m:
             out["notch_pair"] = int(m.group(1))
             out["notch_freq"] = int(m.group(2))
+        m = re.search(r"levels per pulse: preamble (-?\d+) sts (-?\d+) .* sts short (\d) other causes (\d)", line)
+        if m:
+            out["levels"] = [int(m.group(1)), int(m.group(2))]
+            out["short_only"] = m.group(3) == "1" and m.group(4) == "0"
         m = re.search(r"gain_changed \d+ slip (-?\d+)", line)
         if m:
             out["slip"] = int(m.group(1))
@@ -251,6 +257,8 @@ def run_packet(job):
         record["tb_result"] = sim["result"]
 
         record["res_freq"] = model.get("res_freq")
+        record["levels"] = model.get("levels")
+        record["short_only"] = model.get("short_only")
         record["peak_index"] = model.get("peak_index")
         symbol = 2 * case["code_len"] * case["spread"]
         record["sfd_ok"] = abs(model.get("rmarker", -symbol) - float(truth["peak_sample"])) < symbol / 2
@@ -298,8 +306,8 @@ def judge(record):
         return record["error_ns"] is not None and abs(record["error_ns"]) <= FP_TOL_NS
     if kind == "noise":
         return record["valid"] and record["no_fp"]
-    if kind == "early":
-        return record["valid"] and record["inconsistent"]
+    if kind in ("early", "nokey"):
+        return record["valid"] and (record["inconsistent"] or record["no_fp"])
     return record.get("engine") == "model" or (record["latency"] is not None and record["latency"] <= LATENCY_MAX)
 
 
@@ -321,6 +329,10 @@ def target_check(records, kind, target, lines):
         lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%) [{scope(group)}], target at least "
                      f"{100 * target:.0f}%: {'PASS' if ok else 'FAIL'}")
     lines.append(f"  {lost} of the {len(group)} ended without a result and count as misses")
+    if kind in ("early", "nokey"):
+        alone = sum(bool(r.get("valid") and r.get("short_only")) for r in group)
+        lines.append(f"  {alone} of the {len(group)} raised INCONSISTENT through the STS power per pulse alone, "
+                     f"in the model")
     if kind in RANGED:
         alarms = sum(bool(r.get("valid") and r.get("inconsistent")) for r in group)
         lines.append(f"  {alarms} of the {len(group)} raised INCONSISTENT on a genuine packet, reported without a "
@@ -619,7 +631,7 @@ def ci_regression(records, args, lines):
     ok = not failed and bool(records)
     lines.append(f"regression: {len(records) - len(failed)} of {len(records)} packets match the model bit-exactly "
                  f"in every result register and CIR word: {'PASS' if ok else 'FAIL'}")
-    for kind in ("ranging", "noise", "early", "latency"):
+    for kind in ("ranging", "noise", "early", "nokey", "latency"):
         group = [r for r in records if r["kind"] == kind]
         if group:
             lines.append(f"  {kind}: {sum(judge(r) for r in group)} of {len(group)} meet the use-case rule, "
@@ -651,6 +663,7 @@ def summarise(records, args):
             target_check(records, "sat", RANGING_TARGET, lines),
             target_check(records, "noise", NO_FP_TARGET, lines),
             target_check(records, "early", EARLY_TARGET, lines),
+            target_check(records, "nokey", NOKEY_TARGET, lines),
             latency_check(records, lines),
             cir_property(records, lines),
             noise_property(records, lines),

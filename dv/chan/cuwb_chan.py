@@ -91,6 +91,7 @@ DEFAULTS = {
     "decoy_gap_chips": 0,
     "noise_only": 0,
     "sts_absent": 0,
+    "sts_nokey": 0,
     "sat_bursts": 1,
     "sat_len": 64,
     "sat_db": 10.0,
@@ -146,8 +147,8 @@ def freq_increment(ppm):
 
 
 def streams(seed):
-    children = np.random.SeedSequence(seed).spawn(9)
-    names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer", "burst", "early"]
+    children = np.random.SeedSequence(seed).spawn(10)
+    names = ["code", "sfd", "channel", "noise", "polarity", "start", "interferer", "burst", "early", "nokey"]
     return {name: np.random.default_rng(child) for name, child in zip(names, children)}
 
 
@@ -476,6 +477,7 @@ def generate(case, seed=None):
     else:
         sfd, sfd_score = make_sfd(case["sfd_len"], rng["sfd"])
     polarity = rng["polarity"].integers(0, 2, size=sts_pulse_count(case))
+    sent = rng["nokey"].integers(0, 2, size=len(polarity)) if case["sts_nokey"] else polarity
     start_chip = int(rng["start"].integers(case["start_chips_min"], case["start_chips_max"] + 1))
     delays, gains = make_paths(case, rng["channel"])
 
@@ -496,7 +498,7 @@ def generate(case, seed=None):
         decoy_amps = np.tile(code[code != 0].astype(float), case["decoy_psr"])
         start_chip += case["decoy_psr"] * symbol + case["decoy_gap_chips"]
 
-    chips, amps, rmarker, last_chip = packet_pulses(case, code, sfd, polarity, start_chip)
+    chips, amps, rmarker, last_chip = packet_pulses(case, code, sfd, sent, start_chip)
     chips = np.concatenate([decoy_chips, chips])
     amps = np.concatenate([decoy_amps, amps])
     total_chips = last_chip + 1 + case["tail_chips"]
@@ -527,6 +529,12 @@ def generate(case, seed=None):
     fp_power = np.max(np.abs(response(np.round(delays[0]) + np.arange(-1, 2), delays, gains, case["pulse_rolloff"])) ** 2)
     if "fp_snr_db" in case:
         noise_power = total_pulses * fp_power / 10 ** (case["fp_snr_db"] / 10)
+
+    # ADC levels given outright, as the pulse peak of the strongest genuine path and the noise per component
+    if "noise_lsb" in case and "pulse_peak_lsb" not in case:
+        raise ValueError("noise_lsb needs pulse_peak_lsb")
+    if "noise_lsb" in case:
+        noise_power = 2 * (case["noise_lsb"] * np.max(np.abs(gains)) / case["pulse_peak_lsb"]) ** 2
     fp_snr_post = 10 * np.log10(total_pulses * fp_power / noise_power)
     noise = np.sqrt(noise_power / 2) * (rng["noise"].standard_normal(len(clean)) + 1j * rng["noise"].standard_normal(len(clean)))
 
@@ -563,6 +571,8 @@ def generate(case, seed=None):
     scale = case["adc_rms"] / np.sqrt((seen_signal + noise_power + seen_power) / 2)
     if peak > 0:
         scale = min(scale, case["adc_peak"] / peak)
+    if "pulse_peak_lsb" in case:
+        scale = case["pulse_peak_lsb"] / np.max(np.abs(gains))
 
     # saturating bursts, a constant envelope above full scale that clips every sample
     ratio = 1.0 + case["ppm"] * 1e-6

@@ -28,6 +28,12 @@ struct UnitState {
   FpResult fp_result;
   FpEval fp_eval;
   bool fp_sts = false;
+  bool fp_pre_none = false;
+  uint32_t fp_pre_pow = 0;
+  int fp_pre_n = 0;
+  bool fp_noncoh = false;
+  FirstPath fp_stepped;
+  int64_t fp_cycle = 0;
 };
 
 UnitState& unit() {
@@ -373,6 +379,18 @@ void cuwb_model_fp_start(int sts) {
   u.fp_sts = sts != 0;
   u.fp_result = FpResult();
   u.fp_eval = FpEval();
+  u.fp_pre_none = false;
+  u.fp_pre_pow = 0;
+  u.fp_pre_n = 0;
+  u.fp_noncoh = false;
+}
+
+void cuwb_model_fp_reference(int pre_none, int pre_pow, int pre_n, int noncoh) {
+  UnitState& u = unit();
+  u.fp_pre_none = pre_none != 0;
+  u.fp_pre_pow = uint32_t(pre_pow) & 0xFFFF;
+  u.fp_pre_n = pre_n;
+  u.fp_noncoh = noncoh != 0;
 }
 
 void cuwb_model_fp_tap(int addr, unsigned long long pow) { unit().fp.tap(addr, pow); }
@@ -380,7 +398,9 @@ void cuwb_model_fp_tap(int addr, unsigned long long pow) { unit().fp.tap(addr, p
 void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker) {
   UnitState& u = unit();
   u.fp_eval = u.fp.evaluate();
-  if (u.fp_sts) u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), pre_fp, slip, frac_sum, unsigned(frac_rmarker));
+  if (!u.fp_sts) return;
+  u.fp.reference(pre_fp, u.fp_pre_none, u.fp_pre_pow, u.fp_pre_n, u.fp_noncoh);
+  u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), slip, frac_sum, unsigned(frac_rmarker));
 }
 
 void cuwb_model_fp_eval(int win_base, int pre_fp) {
@@ -419,6 +439,87 @@ long long cuwb_model_fp_result(int field) {
       return e.peak_index;
     case CUWB_FP_PRE_TAP:
       return e.no_fp ? -1 : e.span_base + e.fp_index;
+    default:
+      return 0;
+  }
+}
+
+void cuwb_model_fp_arm(void) {
+  UnitState& u = unit();
+  u.fp_stepped.arm(u.regs.config());
+  u.fp_cycle = 0;
+}
+
+void cuwb_model_fp_cycle(int abort, int valid, int first, int last, int sts, int addr, unsigned long long pow,
+                         int blk_start, int confirm, int lag, int match, int timeout, int rmarker, int slip,
+                         int win_base, unsigned frac_sum, int frac_rmarker, int noncoh) {
+  UnitState& u = unit();
+  CirBeat beat;
+  beat.valid = valid != 0;
+  beat.first = first != 0;
+  beat.last = last != 0;
+  beat.addr = addr;
+  beat.pow = pow;
+  CirBeat none;
+  AcqEvt acq_evt;
+  acq_evt.blk_start = blk_start != 0;
+  acq_evt.confirm = confirm != 0;
+  acq_evt.lag = lag;
+  SfdEvt sfd_evt;
+  sfd_evt.match = match != 0;
+  sfd_evt.timeout = timeout != 0;
+  sfd_evt.rmarker = uint32_t(rmarker);
+  u.fp_stepped.cycle(u.fp_cycle, sts ? none : beat, sts ? beat : none, acq_evt, sfd_evt, uint32_t(win_base), slip,
+                     frac_sum, unsigned(frac_rmarker), noncoh != 0, abort != 0);
+  ++u.fp_cycle;
+}
+
+long long cuwb_model_fp_out(int field) {
+  const UnitState& u = unit();
+  const FirstPath& fp = u.fp_stepped;
+  const FpResult& r = fp.result();
+  int64_t t = u.fp_cycle - 1;
+  switch (field) {
+    case CUWB_FP_OUT_PRE_VALID:
+      return fp.pre_fp(t).valid;
+    case CUWB_FP_OUT_PRE_TAP:
+      return fp.pre_fp(t).tap;
+    case CUWB_FP_OUT_DONE:
+      return fp.done(t) ? 1 : 0;
+    case CUWB_FP_OUT_NO_FP:
+      return r.no_fp;
+    case CUWB_FP_OUT_INCONSISTENT:
+      return r.inconsistent;
+    case CUWB_FP_OUT_PRE_NONE:
+      return r.pre_none;
+    case CUWB_FP_OUT_TS_REL:
+      return r.ts_rel;
+    case CUWB_FP_OUT_TAP:
+      return r.fp_tap;
+    case CUWB_FP_OUT_FRAC:
+      return r.fp_frac;
+    case CUWB_FP_OUT_POW:
+      return r.fp_pow;
+    case CUWB_FP_OUT_PEAK_POW:
+      return r.peak_pow;
+    case CUWB_FP_OUT_NOISE:
+      return r.noise;
+    case CUWB_FP_OUT_QUALITY:
+      return r.quality;
+    case CUWB_FP_OUT_PRE_FP:
+      return r.pre_fp;
+    case CUWB_FP_OUT_PRE_POW:
+      return r.pre_pow;
+    case CUWB_FP_OUT_PRE_N:
+      return r.pre_n;
+    case CUWB_FP_OUT_LEVEL_PRE:
+      return r.level_pre;
+    case CUWB_FP_OUT_LEVEL_STS:
+      return r.level_sts;
+    case CUWB_FP_OUT_SHORT:
+      return r.short_sts;
+    case CUWB_FP_OUT_OTHER:
+      return r.cons_other;
     default:
       return 0;
   }

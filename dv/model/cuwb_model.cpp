@@ -81,6 +81,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     PreFp pre_fp = fp.pre_fp(t);
     BankReady bank = corr.bank(t);
     CirBeat sts_cir = comb.cir(t);
+    bool comb_noncoh = comb.result().noncoh;
     bool comb_done = comb.done(t);
     bool fp_done = fp.done(t);
     bool abort = t == abort_cycle;
@@ -94,7 +95,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     acq.cycle(t, smp, sym, sfd_evt.match, sfd_evt.timeout, abort);
     sfd.cycle(t, smp, blk, acq_evt, abort);
     fp.cycle(t, pre_cir, sts_cir, acq_evt, sfd_evt, feed.win_base(), fe.slip(t), feed.frac_sum, feed.frac_rmarker,
-             abort);
+             comb_noncoh, abort);
     corr.cycle(t, smp_sts, pulse, abort);
     comb.cycle(t, bank, corr, abort);
 

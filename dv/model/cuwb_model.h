@@ -84,6 +84,17 @@ void cuwb_model_fp_eval(int win_base, int pre_fp);
 void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker);
 // Result of the last evaluation, field as CUWB_FP_* below.
 long long cuwb_model_fp_result(int field);
+// Preamble reference of the next STS evaluation: pre_none, the power code and pass count of F, and the combining
+// mode. cuwb_model_fp_start clears it.
+void cuwb_model_fp_reference(int pre_none, int pre_pow, int pre_n, int noncoh);
+// One cycle of the whole unit after cuwb_model_fp_arm, the arm cycle being the first call, with the inputs of that
+// cycle (sts selects the input of the beat). It steps a unit of its own, apart from the pass calls above.
+void cuwb_model_fp_arm(void);
+void cuwb_model_fp_cycle(int abort, int valid, int first, int last, int sts, int addr, unsigned long long pow,
+                         int blk_start, int confirm, int lag, int match, int timeout, int rmarker, int slip,
+                         int win_base, unsigned frac_sum, int frac_rmarker, int noncoh);
+// Outputs in the cycle last stepped and the result of the last STS pass, field as CUWB_FP_OUT_* below.
+long long cuwb_model_fp_out(int field);
 
 #ifdef __cplusplus
 }
@@ -176,5 +187,27 @@ long long cuwb_model_fp_result(int field);
 #define CUWB_FP_THR 9
 #define CUWB_FP_PEAK_INDEX 10
 #define CUWB_FP_PRE_TAP 11
+
+// fp cycle outputs and result
+#define CUWB_FP_OUT_PRE_VALID 0
+#define CUWB_FP_OUT_PRE_TAP 1
+#define CUWB_FP_OUT_DONE 2
+#define CUWB_FP_OUT_NO_FP 3
+#define CUWB_FP_OUT_INCONSISTENT 4
+#define CUWB_FP_OUT_PRE_NONE 5
+#define CUWB_FP_OUT_TS_REL 6
+#define CUWB_FP_OUT_TAP 7
+#define CUWB_FP_OUT_FRAC 8
+#define CUWB_FP_OUT_POW 9
+#define CUWB_FP_OUT_PEAK_POW 10
+#define CUWB_FP_OUT_NOISE 11
+#define CUWB_FP_OUT_QUALITY 12
+#define CUWB_FP_OUT_PRE_FP 13
+#define CUWB_FP_OUT_PRE_POW 14
+#define CUWB_FP_OUT_PRE_N 15
+#define CUWB_FP_OUT_LEVEL_PRE 16
+#define CUWB_FP_OUT_LEVEL_STS 17
+#define CUWB_FP_OUT_SHORT 18
+#define CUWB_FP_OUT_OTHER 19
 
 #endif

@@ -21,6 +21,9 @@ int64_t mantissa(uint32_t code) { return (code >> 10) == 0 ? int64_t(code) : int
 
 int shift(uint32_t code) { return (code >> 10) == 0 ? 0 : int((code >> 10) - 1); }
 
+// log2 of a count in the units of log_code, for the per-pulse levels
+int64_t log_count(int64_t count) { return log_code(pack_power((unsigned __int128)count * 1024)) - 64; }
+
 uint32_t pair_code(uint32_t first, uint32_t second) {
   uint32_t hi = std::max(first, second);
   uint32_t lo = std::min(first, second);
@@ -52,14 +55,20 @@ void FirstPath::arm(const Config& config) {
   frozen = 0;
   frozen_valid = false;
   frozen_found = false;
+  frozen_pow = 0;
+  frozen_count = 0;
+  noncoh = false;
   freeze_cycle = -1;
   pre_results.clear();
   pre_ends.clear();
+  pre_kept.clear();
   last_sts_eval = FpEval();
   kept_.clear();
   incoming_cycle_ = -1;
   pass_end_ = 0;
   pass_epoch_ = 0;
+  passes_ = 0;
+  pass_count_ = 0;
   epoch_ = 0;
   block_starts_ = 0;
   confirm_lag_ = 0;
@@ -196,13 +205,26 @@ FpEval FirstPath::evaluate() {
   return eval;
 }
 
-FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, int slip, uint64_t frac_sum,
+void FirstPath::reference(int pre_fp, bool pre_none, uint32_t pre_pow, int pre_n, bool noncoh_sum) {
+  frozen_valid = true;
+  frozen_found = !pre_none;
+  frozen = pre_fp;
+  frozen_pow = pre_none ? 0 : pre_pow;
+  frozen_count = pre_none ? 0 : pre_n;
+  noncoh = noncoh_sum;
+}
+
+FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, uint64_t frac_sum,
                                unsigned frac_rmarker) {
   FpResult res;
   res.no_fp = eval.no_fp;
   res.peak_pow = eval.peak_code;
   res.noise = eval.noise;
-  res.pre_fp = pre_fp;
+  res.pre_fp = frozen_valid ? frozen : 0;
+  res.pre_none = frozen_valid && !frozen_found;
+  res.pre_pow = int(frozen_pow);
+  res.pre_n = frozen_count;
+  res.noncoh = noncoh;
   res.thr = eval.thr;
   res.peak_index = eval.peak_index;
   res.span_first = eval.run_start;
@@ -214,7 +236,20 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
   // consistency against the preamble first path
   bool far = std::llabs(pos - 64 * int64_t(cfg_.win_pre)) > 64 * int64_t(cfg_.cons_taps);
   uint32_t floor_code = pack_power(lin_power(fp_code) * cfg_.cons_pow / 256);
-  res.inconsistent = eval.no_fp || far || uint32_t(eval.window_code) < floor_code;
+
+  // power per pulse at the preamble first path, preamble against STS
+  int64_t nonzero = 0;
+  for (int e = 0; e < cfg_.code_len; ++e) nonzero += cfg_.code[e] == 1 || cfg_.code[e] == 3;
+  int64_t segments = cfg_.seg_count;
+  int64_t pulses = 64 * int64_t(cfg_.seg_len);
+  int64_t window_log = log_code(uint32_t(eval.window_code));
+  res.level_pre = int(log_code(frozen_pow) - 2 * log_count(8 * nonzero * frozen_count));
+  res.level_sts = int(noncoh ? window_log - 2 * log_count(pulses) - log_count(segments)
+                             : window_log - 2 * log_count(segments * pulses));
+  res.short_sts = res.level_sts + 2 * int64_t(cfg_.cons_pre) < res.level_pre;
+
+  res.cons_other = eval.no_fp || res.pre_none || far || uint32_t(eval.window_code) < floor_code;
+  res.inconsistent = res.cons_other || res.short_sts;
 
   if (eval.no_fp) return res;
   res.fp_tap = int(pos / 64);
@@ -231,11 +266,12 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int pre_fp
 
 void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt,
                       const SfdEvt& sfd_evt, uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker,
-                      bool abort) {
+                      bool noncoh_sum, bool abort) {
   if (abort) {
     kept_.clear();
     incoming_cycle_ = -1;
     ++epoch_;
+    passes_ = 0;
     matched_ = false;
     frozen_valid = false;
     frozen_found = false;
@@ -262,9 +298,12 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
   if (beat.valid) {
     if (beat.first) {
       begin(sts.valid);
-      if (!sts.valid) {
+      if (sts.valid) {
+        noncoh = noncoh_sum;
+      } else {
         pass_end_ = 8 * int64_t(cfg_.sym_smp()) * std::max<int64_t>(block_starts_ - 1, 0) + confirm_lag_;
         pass_epoch_ = epoch_;
+        pass_count_ = ++passes_;
       }
     }
     tap(beat.addr, beat.pow);
@@ -272,17 +311,18 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
       FpEval eval = evaluate();
       if (!sts_) {
         int result = eval.no_fp ? -1 : eval.span_base + eval.fp_index;
+        uint32_t power = eval.no_fp ? 0 : span_[eval.fp_index];
         pre_results.emplace_back(t, result);
         pre_ends.push_back(pass_end_);
+        pre_kept.push_back({result, pass_end_, power, pass_count_});
         if (!eval.no_fp) {
           incoming_cycle_ = t + 37;
-          incoming_ = {result, pass_end_};
+          incoming_ = {result, pass_end_, power, pass_count_};
           incoming_epoch_ = pass_epoch_;
         }
       } else {
         last_sts_eval = eval;
-        result_ = sts_result(eval, win_base, frozen_valid ? frozen : 0, slip_, frac_sum, frac_rmarker);
-        result_.pre_none = frozen_valid && !frozen_found;
+        result_ = sts_result(eval, win_base, slip_, frac_sum, frac_rmarker);
         done_cycle_ = t + 58;
       }
     }
@@ -292,6 +332,7 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
   if (sfd_evt.timeout) {
     kept_.clear();
     ++epoch_;
+    passes_ = 0;
   }
 
   // freeze from the latest pass whose block ends before the SFD
@@ -300,10 +341,14 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
     slip_ = slip;
     int64_t sfd_start = int64_t(sfd_evt.rmarker) - int64_t(cfg_.sfd_len) * cfg_.sym_smp();
     frozen_found = false;
+    frozen_pow = 0;
+    frozen_count = 0;
     for (auto it = kept_.rbegin(); it != kept_.rend(); ++it) {
       if (it->end <= sfd_start) {
         frozen_found = true;
         frozen = it->tap;
+        frozen_pow = it->pow;
+        frozen_count = it->count;
         break;
       }
     }

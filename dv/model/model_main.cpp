@@ -95,11 +95,12 @@ void print_trace(const Model& m, bool full) {
   std::printf("\n# preamble passes and first paths\n");
   for (int64_t block : m.sfd.pass_blocks) std::printf("pass block %lld\n", (long long)block);
   for (size_t i = 0; i < m.fp.pre_results.size(); ++i)
-    std::printf("pre_fp last_tap_cycle %lld tap %d block_end %lld\n", (long long)m.fp.pre_results[i].first,
-                m.fp.pre_results[i].second, (long long)m.fp.pre_ends[i]);
+    std::printf("pre_fp last_tap_cycle %lld tap %d block_end %lld pow 0x%04x pass %d\n",
+                (long long)m.fp.pre_results[i].first, m.fp.pre_results[i].second, (long long)m.fp.pre_ends[i],
+                m.fp.pre_kept[i].pow, m.fp.pre_kept[i].count);
   if (m.fp.frozen_valid)
-    std::printf("frozen cycle %lld tap %d from a pass %d\n", (long long)m.fp.freeze_cycle, m.fp.frozen,
-                m.fp.frozen_found);
+    std::printf("frozen cycle %lld tap %d from a pass %d pow 0x%04x pass %d\n", (long long)m.fp.freeze_cycle,
+                m.fp.frozen, m.fp.frozen_found, m.fp.frozen_pow, m.fp.frozen_count);
 
   std::printf("\n# segments: segment ready_cycle phase product_re product_im u v reliable strongest\n");
   for (const SegmentTrace& s : m.comb.segments) {
@@ -109,8 +110,11 @@ void print_trace(const Model& m, bool full) {
     std::printf("\n");
   }
   const FpEval& e = m.fp.last_sts_eval;
+  const FpResult& f = m.fp.result();
   std::printf("\n# sts first path: peak_index %d thr 0x%04x run_start %d fp_index %d pos %d window 0x%04x noise_taps %d\n",
               e.peak_index, e.thr, e.run_start, e.fp_index, e.pos, e.window_code, e.noise_taps);
+  std::printf("levels per pulse: preamble %d sts %d (noncoh %d), sts short %d, other causes %d\n", f.level_pre,
+              f.level_sts, f.noncoh, f.short_sts, f.cons_other);
 }
 
 void print_cir(const Model& m) {
@@ -243,6 +247,7 @@ int check_units(const Model& m) {
 
   // first path on the final cir
   cuwb_model_fp_start(1);
+  cuwb_model_fp_reference(m.result.pre_none, int(m.fp.frozen_pow), m.fp.frozen_count, m.result.noncoh);
   for (int k = 0; k < NTAP; ++k) {
     const Cplx& a = m.comb.coh[k];
     unsigned long long power = m.result.noncoh ? m.comb.noncoh[k] : (unsigned long long)(a.re * a.re + a.im * a.im);

@@ -421,6 +421,13 @@ struct FpResult {
   int quality = 0;
   int pre_fp = 0;
   bool pre_none = false;
+  int pre_pow = 0;
+  int pre_n = 0;
+  bool noncoh = false;
+  int level_pre = 0;
+  int level_sts = 0;
+  bool short_sts = false;
+  bool cons_other = false;
   int pos = 0;
   int64_t frac_term = 0;
   int span_first = 0;
@@ -450,7 +457,7 @@ class FirstPath {
  public:
   void arm(const Config& config);
   void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt, const SfdEvt& sfd_evt,
-             uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool abort);
+             uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool noncoh, bool abort);
   PreFp pre_fp(int64_t t) const;
   bool done(int64_t t) const { return done_cycle_ == t; }
   const FpResult& result() const { return result_; }
@@ -460,22 +467,29 @@ class FirstPath {
   void geometry(int& base, int& length, int& noise_lo, int& noise_hi) const;
   void tap(int addr, uint64_t pow);
   FpEval evaluate();
-  FpResult sts_result(const FpEval& eval, uint32_t win_base, int pre_fp, int slip, uint64_t frac_sum,
-                      unsigned frac_rmarker);
+  FpResult sts_result(const FpEval& eval, uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker);
+  // the freeze and the combining mode as the unit testbench sets them for one STS pass
+  void reference(int pre_fp, bool pre_none, uint32_t pre_pow, int pre_n, bool noncoh);
 
   // preamble results kept for the freeze
   static constexpr int KEPT = 9;
   struct PreResult {
     int tap = 0;
     int64_t end = 0;
+    uint32_t pow = 0;
+    int count = 0;
   };
 
   int frozen = 0;
   bool frozen_valid = false;
   bool frozen_found = false;
+  uint32_t frozen_pow = 0;
+  int frozen_count = 0;
+  bool noncoh = false;
   int64_t freeze_cycle = -1;
   std::vector<std::pair<int64_t, int>> pre_results;
   std::vector<int64_t> pre_ends;
+  std::vector<PreResult> pre_kept;
   FpEval last_sts_eval;
 
  private:
@@ -494,6 +508,8 @@ class FirstPath {
   int incoming_epoch_ = 0;
   int64_t pass_end_ = 0;
   int pass_epoch_ = 0;
+  int passes_ = 0;
+  int pass_count_ = 0;
   int epoch_ = 0;
   int64_t block_starts_ = 0;
   int confirm_lag_ = 0;
