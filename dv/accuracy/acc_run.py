@@ -116,7 +116,7 @@ def parse_model(text):
         if m:
             out["notch_pair"] = int(m.group(1))
             out["notch_freq"] = int(m.group(2))
-        m = re.search(r"levels per pulse: preamble (-?\d+) sts (-?\d+) .* sts short (\d) other causes (\d)", line)
+        m = re.search(r"levels per pulse: preamble (-?\d+) sts (-?\d+) .* sts short (\d), other causes (\d)", line)
         if m:
             out["levels"] = [int(m.group(1)), int(m.group(2))]
             out["short_only"] = m.group(3) == "1" and m.group(4) == "0"

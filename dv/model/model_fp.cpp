@@ -69,6 +69,7 @@ void FirstPath::arm(const Config& config) {
   pass_epoch_ = 0;
   passes_ = 0;
   pass_count_ = 0;
+  receiving_ = false;
   epoch_ = 0;
   block_starts_ = 0;
   confirm_lag_ = 0;
@@ -268,6 +269,7 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
                       const SfdEvt& sfd_evt, uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker,
                       bool noncoh_sum, bool abort) {
   if (abort) {
+    receiving_ = false;
     kept_.clear();
     incoming_cycle_ = -1;
     ++epoch_;
@@ -293,9 +295,10 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
     }
   }
 
-  // passes
+  // passes, taps after an abort without a new first tap ignored
   const CirBeat& beat = pre.valid ? pre : sts;
-  if (beat.valid) {
+  if (beat.valid && (beat.first || receiving_)) {
+    receiving_ = !beat.last;
     if (beat.first) {
       begin(sts.valid);
       if (sts.valid) {

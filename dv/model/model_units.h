@@ -510,6 +510,7 @@ class FirstPath {
   int pass_epoch_ = 0;
   int passes_ = 0;
   int pass_count_ = 0;
+  bool receiving_ = false;
   int epoch_ = 0;
   int64_t block_starts_ = 0;
   int confirm_lag_ = 0;

@@ -16,6 +16,7 @@ interface fp_if (
   sfd_evt_t  sfd_evt;
   feed_evt_t feed_evt;
   fe_evt_t   fe_evt;
+  logic      noncoh;
   pre_fp_t   pre_fp;
   fp_res_t   res;
 endinterface
@@ -29,11 +30,17 @@ package tb_fp_pkg;
   import "DPI-C" function void cuwb_model_fp_start(input int sts);
   import "DPI-C" function void cuwb_model_fp_tap(input int addr, input longint unsigned pow);
   import "DPI-C" function void cuwb_model_fp_eval(input int win_base, input int pre_fp);
-  import "DPI-C" function void cuwb_model_fp_eval_ts(input int win_base, input int pre_fp, input int slip,
-                                                     input int unsigned frac_sum, input int frac_rmarker);
   import "DPI-C" function longint cuwb_model_fp_result(input int field);
+  import "DPI-C" function void cuwb_model_fp_arm();
+  import "DPI-C" function void cuwb_model_fp_cycle(
+      input int abort_req, input int valid, input int first, input int last, input int sts, input int addr,
+      input longint unsigned pow, input int blk_start, input int confirm, input int lag, input int match,
+      input int timeout, input int rmarker, input int slip, input int win_base, input int unsigned frac_sum,
+      input int frac_rmarker, input int noncoh);
+  import "DPI-C" function longint cuwb_model_fp_out(input int field);
 
   localparam int REG_PRE_CFG = 'h040;
+  localparam int REG_PRE_CODE0 = 'h080;
   localparam int REG_SFD_CFG = 'h050;
   localparam int REG_STS_CFG = 'h054;
   localparam int REG_STS_OFFSET = 'h05C;
@@ -51,6 +58,27 @@ package tb_fp_pkg;
   localparam int FP_NOISE = 7;
   localparam int FP_QUALITY = 8;
   localparam int FP_PRE_TAP = 11;
+
+  localparam int OUT_PRE_VALID = 0;
+  localparam int OUT_PRE_TAP = 1;
+  localparam int OUT_DONE = 2;
+  localparam int OUT_NO_FP = 3;
+  localparam int OUT_INCONSISTENT = 4;
+  localparam int OUT_PRE_NONE = 5;
+  localparam int OUT_TS_REL = 6;
+  localparam int OUT_TAP = 7;
+  localparam int OUT_FRAC = 8;
+  localparam int OUT_POW = 9;
+  localparam int OUT_PEAK_POW = 10;
+  localparam int OUT_NOISE = 11;
+  localparam int OUT_QUALITY = 12;
+  localparam int OUT_PRE_FP = 13;
+  localparam int OUT_PRE_POW = 14;
+  localparam int OUT_PRE_N = 15;
+  localparam int OUT_LEVEL_PRE = 16;
+  localparam int OUT_LEVEL_STS = 17;
+  localparam int OUT_SHORT = 18;
+  localparam int OUT_OTHER = 19;
 
   // fixed latencies after the last tap of a pass
   localparam int PRE_DONE = 36;
@@ -74,8 +102,24 @@ package tb_fp_pkg;
     int run_len = 1;
     int cons_taps = 8;
     int cons_pow = 'h40;
+    int cons_pre = 'h80;
     int rel_frac = 'h80;
     int edge_curv = 223;
+    int code[CODE_MAX];
+
+    // ternary elements, also past CODE_LEN where they must be ignored
+    function void draw_code(rng random);
+      foreach (code[e]) begin
+        int pick = random.range(0, 3);
+        code[e] = pick == 2 ? 0 : pick;
+      end
+    endfunction
+
+    function int nonzero();
+      int count = 0;
+      for (int e = 0; e < code_len; e++) count += code[e] != 0;
+      return count;
+    endfunction
 
     function int sym_smp();
       return 2 * code_len * spread;
@@ -101,16 +145,22 @@ package tb_fp_pkg;
       run_len = random.chance(50) ? 1 : random.range(1, 7);
       cons_taps = random.chance(50) ? 8 : random.range(0, 255);
       cons_pow = random.chance(50) ? 'h40 : random.range(0, 255);
+      cons_pre = random.chance(50) ? 'h80 : random.range(0, 255);
     endfunction
 
     function void write_model();
       cuwb_model_cfg_reset();
       cuwb_model_cfg_write(REG_PRE_CFG, code_len | (spread << 8));
+      for (int word = 0; word < CODE_MAX / 16; word++) begin
+        int unsigned data = 0;
+        for (int k = 0; k < 16; k++) data |= int'(code[16 * word + k]) << (2 * k);
+        cuwb_model_cfg_write(REG_PRE_CODE0 + 4 * word, data);
+      end
       cuwb_model_cfg_write(REG_SFD_CFG, sfd_len | ('h80 << 8) | (256 << 16));
       cuwb_model_cfg_write(REG_STS_CFG, (seg_count - 1) | (seg_len << 8) | (win_pre << 24));
       cuwb_model_cfg_write(REG_STS_OFFSET, sts_offset);
       cuwb_model_cfg_write(REG_FP_CFG, noise_factor | (peak_frac << 8) | (quantile << 16) | (run_len << 24));
-      cuwb_model_cfg_write(REG_FP_CONS, cons_taps | (cons_pow << 8) | (rel_frac << 16));
+      cuwb_model_cfg_write(REG_FP_CONS, cons_taps | (cons_pow << 8) | (rel_frac << 16) | (cons_pre << 24));
       cuwb_model_cfg_write(REG_FP_EDGE, edge_curv);
     endfunction
 
@@ -118,6 +168,7 @@ package tb_fp_pkg;
       cfg_t cfg = '0;
       cfg.code_len = CODE_LEN_W'(code_len);
       cfg.spread = SPREAD_W'(spread);
+      foreach (code[e]) cfg.code[e] = tern_t'(code[e]);
       cfg.det_factor = 8'h80;
       cfg.lag_tol = 4'd2;
       cfg.sfd_len = 7'(sfd_len);
@@ -137,6 +188,7 @@ package tb_fp_pkg;
       cfg.run_len = 3'(run_len);
       cfg.cons_taps = 8'(cons_taps);
       cfg.cons_pow = 8'(cons_pow);
+      cfg.cons_pre = 8'(cons_pre);
       cfg.edge_curv = EDGE_CURV_W'(edge_curv);
       return cfg;
     endfunction
@@ -281,7 +333,15 @@ package tb_fp_pkg;
     virtual fp_if vif;
     scoreboard sb;
     rng random;
+    rng extra;
     fp_config cfg;
+
+    // combining mode of the STS pass, random in every other cycle
+    bit noncoh;
+
+    // results whose flag the STS power per pulse decided, set and clear
+    int level_short;
+    int level_kept;
 
     // feed values held through the packet
     int unsigned win_base;
@@ -329,6 +389,7 @@ package tb_fp_pkg;
       vif.sfd_evt = '0;
       vif.feed_evt = '0;
       vif.fe_evt = '0;
+      vif.noncoh = 1'b0;
     endfunction
 
     function void clear_expected();
@@ -367,18 +428,26 @@ package tb_fp_pkg;
       longint ft;
       longint sample;
       longint formula;
-      r.no_fp = cuwb_model_fp_result(FP_NO_FP) != 0;
-      r.inconsistent = cuwb_model_fp_result(FP_INCONSISTENT) != 0;
-      r.fp_tap = int'(cuwb_model_fp_result(FP_TAP));
-      r.fp_frac = int'(cuwb_model_fp_result(FP_FRAC));
-      r.fp_pow = int'(cuwb_model_fp_result(FP_POW));
-      r.peak_pow = int'(cuwb_model_fp_result(FP_PEAK_POW));
-      r.noise = int'(cuwb_model_fp_result(FP_NOISE));
-      r.quality = int'(cuwb_model_fp_result(FP_QUALITY));
-      r.pre_fp = frozen ? frozen_tap : 0;
-      r.pre_none = frozen && !frozen_found;
+      bit short_sts = cuwb_model_fp_out(OUT_SHORT) != 0;
+      bit other = cuwb_model_fp_out(OUT_OTHER) != 0;
+      r.no_fp = cuwb_model_fp_out(OUT_NO_FP) != 0;
+      r.inconsistent = cuwb_model_fp_out(OUT_INCONSISTENT) != 0;
+      r.pre_none = cuwb_model_fp_out(OUT_PRE_NONE) != 0;
+      r.fp_tap = int'(cuwb_model_fp_out(OUT_TAP));
+      r.fp_frac = int'(cuwb_model_fp_out(OUT_FRAC));
+      r.fp_pow = int'(cuwb_model_fp_out(OUT_POW));
+      r.peak_pow = int'(cuwb_model_fp_out(OUT_PEAK_POW));
+      r.noise = int'(cuwb_model_fp_out(OUT_NOISE));
+      r.quality = int'(cuwb_model_fp_out(OUT_QUALITY));
+      r.pre_fp = int'(cuwb_model_fp_out(OUT_PRE_FP));
+      r.ts_rel = cuwb_model_fp_out(OUT_TS_REL);
+      if (!other && short_sts) level_short++;
+      if (!other && !short_sts) level_kept++;
 
-      r.ts_rel = cuwb_model_fp_result(FP_TS_REL);
+      // the freeze as this testbench follows it, as a check on the model
+      sb.check(r.pre_fp == (frozen ? frozen_tap : 0) && r.pre_none == (frozen && !frozen_found),
+               $sformatf("model pre_fp %0d pre_none %0d, testbench %0d %0d", r.pre_fp, r.pre_none,
+                         frozen ? frozen_tap : 0, frozen && !frozen_found));
 
       // the timestamp formula again, as a check on the model
       ft = longint'((frac_rmarker + 2) / 4) - longint'((longint'(frac_sum) + 128 * units) / (256 * units));
@@ -412,6 +481,10 @@ package tb_fp_pkg;
         beat_t b = plan.beat[t];
         cir_t cir = '0;
         ctrl_t ctrl = '0;
+        bit noncoh_in;
+        int lag_in;
+        int rmarker_in;
+        int slip_in;
         sb.cycle++;
         skip_check = 1'b0;
 
@@ -419,6 +492,7 @@ package tb_fp_pkg;
           ctrl.arm = 1'b1;
           clear_expected();
           skip_check = 1'b1;
+          cuwb_model_fp_arm();
         end
         if (plan.abort[t]) begin
           ctrl.abort = 1'b1;
@@ -441,13 +515,18 @@ package tb_fp_pkg;
         vif.acq_evt = '0;
         vif.acq_evt.blk_start = plan.blk_start[t];
         vif.acq_evt.confirm = plan.confirm[t];
-        vif.acq_evt.lag = LAG_W'(plan.confirm[t] ? plan.lag[t] : random.range(0, 1023));
+        lag_in = plan.confirm[t] ? plan.lag[t] : random.range(0, 1023);
+        rmarker_in = plan.match[t] ? plan.rmarker[t] : random.range(0, (1 << 25) - 1);
+        slip_in = plan.match[t] ? plan.slip[t] : random.range(-128, 127);
+        noncoh_in = b.valid && b.sts && b.first ? noncoh : extra.chance(50);
+        vif.acq_evt.lag = LAG_W'(lag_in);
         vif.sfd_evt = '0;
         vif.sfd_evt.match = plan.match[t];
         vif.sfd_evt.timeout = plan.timeout[t];
-        vif.sfd_evt.rmarker = SIDX_W'(plan.match[t] ? plan.rmarker[t] : random.range(0, (1 << 25) - 1));
+        vif.sfd_evt.rmarker = SIDX_W'(rmarker_in);
         vif.fe_evt = '0;
-        vif.fe_evt.slip = SLIP_W'(plan.match[t] ? plan.slip[t] : random.range(-128, 127));
+        vif.fe_evt.slip = SLIP_W'(slip_in);
+        vif.noncoh = noncoh_in;
         vif.feed_evt = '0;
         vif.feed_evt.win_base = SIDX_W'(win_base);
         vif.feed_evt.frac_sum = frac_sum;
@@ -460,6 +539,9 @@ package tb_fp_pkg;
         vif.pre_cir = b.valid && !b.sts ? cir : '0;
         vif.sts_cir = b.valid && b.sts ? cir : '0;
         if (t == plan.reset_at) vif.rst_n = 1'b0;
+        cuwb_model_fp_cycle(plan.abort[t], b.valid, b.first, b.last, b.sts, b.addr, b.pow, plan.blk_start[t],
+                            plan.confirm[t], lag_in, plan.match[t], plan.timeout[t], rmarker_in, slip_in,
+                            int'(win_base), frac_sum, int'(frac_rmarker), noncoh_in);
 
         // block count, confirmed lag and the results ready in this cycle
         if (!plan.abort[t]) begin
@@ -496,8 +578,6 @@ package tb_fp_pkg;
             in_pass = 1'b0;
             passes++;
             if (b.sts) begin
-              cuwb_model_fp_eval_ts(int'(win_base), frozen ? frozen_tap : 0, slip_latched, frac_sum,
-                                    int'(frac_rmarker));
               busy_until = t + STS_DONE;
               done_at = t + STS_DONE;
             end else begin
@@ -558,6 +638,12 @@ package tb_fp_pkg;
             sb.check(cleared == '0, "result fields not cleared after arm");
           end
           sb.check(vif.res.done == (t == done_at), $sformatf("done %0d at %0d", vif.res.done, done_at));
+          sb.check(cuwb_model_fp_out(OUT_DONE) == longint'(t == done_at) &&
+                   cuwb_model_fp_out(OUT_PRE_VALID) == longint'(frozen && t > frozen_at) &&
+                   (!frozen || t <= frozen_at || cuwb_model_fp_out(OUT_PRE_TAP) == longint'(frozen_tap)),
+                   $sformatf("model done %0d pre_fp %0d/%0d, testbench done at %0d, frozen %0d since %0d tap %0d",
+                             cuwb_model_fp_out(OUT_DONE), cuwb_model_fp_out(OUT_PRE_VALID),
+                             cuwb_model_fp_out(OUT_PRE_TAP), done_at, frozen, frozen_at, frozen_tap));
           if (result_valid) begin
             check_result(expected, t == done_at ? "result" : "held result");
             if (t == done_at) results++;
@@ -601,6 +687,7 @@ module tb_fp;
     .i_sfd_evt (bus.sfd_evt),
     .i_feed_evt(bus.feed_evt),
     .i_fe_evt  (bus.fe_evt),
+    .i_noncoh  (bus.noncoh),
     .o_pre_fp  (bus.pre_fp),
     .o_res     (bus.res)
   );
@@ -641,6 +728,17 @@ module tb_fp;
                     gap_percent));
   endfunction
 
+  // preamble pass with one path at the peak tap and a given noise level
+  function automatic void add_level_pass(fp_schedule plan, fp_config cfg, real mean, real power);
+    cir_shape shape = new(cfg.sym_smp());
+    int order[$];
+    shape.noise(random, mean);
+    shape.path(random, cfg.peak_tap() + random.range(-2, 2), power);
+    order_ascending(cfg.sym_smp(), order);
+    order.shuffle();
+    void'(plan.pass(random, shape, order, 1'b0, random.range(0, 30)));
+  endfunction
+
   function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent);
     int order[$];
     order_ascending(NTAP, order);
@@ -651,7 +749,10 @@ module tb_fp;
     sb.begin_test(name);
     random = new(seed);
     env.random = random;
+    env.extra = new(seed ^ 32'h3C3C_A5A5);
+    env.noncoh = env.extra.chance(50);
     env.cfg = cfg;
+    cfg.draw_code(env.extra);
     cfg.write_model();
     bus.cfg = cfg.make_cfg();
     env.win_base = random.range(0, (1 << 25) - 1);
@@ -662,9 +763,11 @@ module tb_fp;
   endtask
 
   task automatic finish(string name);
-    $display("%-18s %0d passes, %0d results (no_fp %0d, tap %0d.%0d, pre_fp %0d): %0d checks, %0d failed", name,
-             env.passes, env.results, env.expected.no_fp, env.expected.fp_tap, env.expected.fp_frac,
-             env.expected.pre_fp, sb.test_checks(), sb.test_failures());
+    string outcome = $sformatf("no_fp %0d, inconsistent %0d, tap %0d.%0d, pre_fp %0d", env.expected.no_fp,
+                               env.expected.inconsistent, env.expected.fp_tap, env.expected.fp_frac,
+                               env.expected.pre_fp);
+    $display("%-18s %0d passes, %0d results (%s): %0d checks, %0d failed", name, env.passes, env.results, outcome,
+             sb.test_checks(), sb.test_failures());
   endtask
 
   // preamble passes with block starts, the match, then the STS pass
@@ -853,6 +956,102 @@ module tb_fp;
     // stray taps after the abort, without a first tap
     for (int k = 0; k < 8; k++) plan.beat[first + at + 1 + k] = '{1, 0, k == 7, 1, 100 + k, 64'd12345};
     env.run(plan);
+    finish(name);
+  endtask
+
+  // One path in every preamble pass and one STS path at WIN_PRE, their powers
+  // set so that the STS power per pulse falls short of the preamble's by
+  // CONS_PRE plus a drawn margin of up to the given octaves. The other
+  // conditions of the flag hold, so the margin decides it. Some packets time
+  // out after one or two passes first, which restarts the pass count.
+  task automatic level_case(string name, int unsigned seed, real margin_max);
+    fp_schedule plan = new();
+    fp_config cfg = new();
+    cir_shape shape;
+    int lag;
+    int starts = 0;
+    int passes;
+    int weight;
+    longint last_end;
+    real segments;
+    real pulses;
+    real ratio;
+    real low;
+    real high;
+    real sts_log;
+    real pre_pow;
+    real sts_pow;
+    real pre_mean;
+    real sts_mean;
+
+    random = new(seed);
+    cfg.randomize_fields(random);
+    cfg.noise_factor = 'hB0;
+    cfg.peak_frac = 'h04;
+    cfg.quantile = 32;
+    cfg.run_len = 1;
+    cfg.win_pre = random.range(1, 180);
+    cfg.cons_taps = random.chance(50) ? 8 : random.range(1, 255);
+    start(name, seed, cfg);
+    passes = random.range(1, 4);
+
+    // pre_pow / sts_pow in octaves, from the levels per pulse of the chapter
+    weight = cfg.nonzero() > 0 ? cfg.nonzero() : 1;
+    segments = real'(cfg.seg_count);
+    pulses = 64.0 * cfg.seg_len;
+    ratio = 2.0 * $ln(8.0 * weight * passes) / $ln(2.0) + cfg.cons_pre / 32.0 +
+            (random.uniform() * 2.0 - 1.0) * margin_max;
+    ratio -= env.noncoh ? (2.0 * $ln(pulses) + $ln(segments)) / $ln(2.0) : 2.0 * $ln(segments * pulses) / $ln(2.0);
+    low = ratio > 0.0 ? 12.0 : 12.0 - ratio;
+    high = ratio > 0.0 ? 50.0 - ratio : 50.0;
+    sts_log = low > high ? (low + high) / 2.0 : low + random.uniform() * (high - low);
+    sts_pow = 2.0 ** sts_log;
+    pre_pow = 2.0 ** (sts_log + ratio);
+    pre_mean = pre_pow / (10.0 ** (random.range(30, 40) / 10.0));
+    sts_mean = sts_pow / (10.0 ** (random.range(25, 40) / 10.0));
+
+    // passes cleared by a timeout, then a new confirmation
+    plan.idle(8);
+    lag = random.range(0, cfg.sym_smp() - 1);
+    plan.mark_confirm(plan.now(), lag);
+    if (random.chance(40)) begin
+      repeat (random.range(1, 2)) begin
+        plan.mark_blk_start(plan.now());
+        starts++;
+        add_level_pass(plan, cfg, pre_mean, pre_pow);
+        plan.idle(PRE_DONE + 1);
+      end
+      plan.mark_timeout(plan.now() + random.range(0, 5));
+      plan.idle(10);
+      lag = random.range(0, cfg.sym_smp() - 1);
+      plan.mark_confirm(plan.now(), lag);
+    end
+
+    // the last pass ends where the SFD starts, so it sets F with pass count passes
+    repeat (passes) begin
+      repeat (random.range(1, 2)) begin
+        plan.mark_blk_start(plan.now());
+        starts++;
+      end
+      add_level_pass(plan, cfg, pre_mean, pre_pow);
+      last_end = block_end(cfg, starts, lag);
+      plan.idle(random.range(PRE_DONE + 1, 80));
+    end
+    plan.mark_match(plan.now() + random.range(0, 20), random.range(-128, 127),
+                    int'(last_end + longint'(cfg.sfd_len) * cfg.sym_smp()));
+    plan.idle(random.range(0, 30));
+
+    shape = new(NTAP);
+    shape.noise(random, sts_mean);
+    shape.path(random, cfg.win_pre, sts_pow);
+    void'(add_sts_pass(plan, shape, random.range(0, 20)));
+    env.run(plan);
+    sb.check(cuwb_model_fp_out(OUT_PRE_N) == passes && cuwb_model_fp_out(OUT_PRE_NONE) == 0,
+             $sformatf("model pass count %0d, passes since the confirmation %0d", cuwb_model_fp_out(OUT_PRE_N),
+                       passes));
+    $display("%-18s levels per pulse %0d and %0d, F from pass %0d with power 0x%04h, CONS_PRE %0d, noncoh %0d", name,
+             cuwb_model_fp_out(OUT_LEVEL_PRE), cuwb_model_fp_out(OUT_LEVEL_STS), cuwb_model_fp_out(OUT_PRE_N),
+             cuwb_model_fp_out(OUT_PRE_POW), cfg.cons_pre, env.noncoh);
     finish(name);
   endtask
 
@@ -1070,6 +1269,10 @@ module tb_fp;
     packet("pass_soon_after_arm_b", seed + 41, cfg, 0, 4);
     packet("pass_soon_after_arm_c", seed + 42, cfg, 0, 4);
 
+    // STS power per pulse against the preamble's, over the range and at the limit
+    for (int k = 0; k < 24; k++) level_case($sformatf("level_%0d", k), seed + 50 + k, 2.0);
+    for (int k = 0; k < 12; k++) level_case($sformatf("level_limit_%0d", k), seed + 75 + k, 0.1);
+
     // random configurations and CIRs
     for (int k = 0; k < 30; k++) begin
       cfg = new();
@@ -1078,6 +1281,13 @@ module tb_fp;
       packet($sformatf("random_%0d", k), seed + 100 + k, cfg, k % 4 == 3 ? 3 : 0);
     end
 
+    // the STS power per pulse must have decided the flag both ways
+    sb.begin_test("level_coverage");
+    sb.check(env.level_short > 0 && env.level_kept > 0,
+             $sformatf("flag decided by the STS power per pulse: set in %0d results, clear in %0d", env.level_short,
+                       env.level_kept));
+    $display("level_coverage     flag decided by the STS power per pulse: set in %0d results, clear in %0d",
+             env.level_short, env.level_kept);
     sb.end_run("fp unit test");
   end
 
