@@ -53,11 +53,12 @@ PNR_PARAMS_cuwb_seg_comb_csa = COUNT 18 W 54 STAGES 2
 ifeq ($(DESIGN_NAME),cuwb_fe_delay)
 export CORE_UTILIZATION = 20
 endif
-# The outputs of the blanking stage come straight from flops. Their hold at
-# BC drops by about 10 ps from global routing to the routed design, because
-# the clock tree estimated at global routing is slower than the routed one,
-# so hold is repaired with a wider margin.
-ifeq ($(DESIGN_NAME),cuwb_fe_blank_dc)
+# In these pieces outputs come straight from flops, and their hold at BC
+# drops by about 11 ps from global routing to the routed design, because the
+# clock tree estimated at global routing is slower than the routed one. Hold
+# is therefore repaired with a wider margin.
+HOLD_WIDE_MARGIN := cuwb_fe_blank_dc cuwb_fe_nco
+ifneq ($(filter $(DESIGN_NAME),$(HOLD_WIDE_MARGIN)),)
 export HOLD_SLACK_MARGIN = 25
 endif
 
