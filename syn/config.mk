@@ -23,9 +23,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PRE_CTS_TCL = $(SYN_SRC)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_SRC)/syn/hold_buffers.tcl
-# hold is repaired with a margin, because the parasitics of the routed design
-# can take a path repaired to zero slack a picosecond below it
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired with a margin, because the clock tree estimated at global
+# routing is slower than the routed one. An output driven straight by a flop
+# loses about 11 ps of hold at BC between the two, against an ideal port clock.
+export HOLD_SLACK_MARGIN = 25
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
@@ -52,14 +53,6 @@ PNR_PARAMS_cuwb_seg_comb_csa = COUNT 18 W 54 STAGES 2
 # utilization the macro placer finds no tiling for them
 ifeq ($(DESIGN_NAME),cuwb_fe_delay)
 export CORE_UTILIZATION = 20
-endif
-# In these pieces outputs come straight from flops, and their hold at BC
-# drops by about 11 ps from global routing to the routed design, because the
-# clock tree estimated at global routing is slower than the routed one. Hold
-# is therefore repaired with a wider margin.
-HOLD_WIDE_MARGIN := cuwb_fe_blank_dc cuwb_fe_nco
-ifneq ($(filter $(DESIGN_NAME),$(HOLD_WIDE_MARGIN)),)
-export HOLD_SLACK_MARGIN = 25
 endif
 
 ifeq ($(REDUCED_SIZES),1)
