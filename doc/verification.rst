@@ -37,7 +37,7 @@ with ``N passed, N failed``.
      - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse
    * - ``cuwb_fp``
      - ``make test-unit-fp``
-     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only
+     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only, the STS power per pulse against the preamble's on both sides of ``CONS_PRE`` and within 0.1 octave of it, with both combining modes, random preamble codes and a pass count restarted by an SFD timeout
    * - Register header
      - part of ``make test-top``
      - ``sw/cuwb_regs.h`` against the register map and against values read back through APB
@@ -68,7 +68,7 @@ Top-level cases
    * - Acquisition errors
      - SFD timeout after a false preamble detection followed by a good packet in the same receive window, a decoy preamble without SFD whose search ends by preamble loss well before ``SFD_TIMEOUT``, receive timeout in the acquisition and in the SFD search
    * - Hostile input
-     - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet, a DC offset at the ADC, energy 20 ns ahead of the first path that repeats the preamble and SFD but not the STS
+     - an interferer 20 dB above the signal at the first-path SNR of use case 3, an interferer switched on at the first STS chip that the notch takes up inside the segment while the held gain lets it clip, the same interferer with the notch disabled (``NBI_EN`` 0) and with a raised detection threshold and a slower weight step (``NBI_THR``, ``NBI_MU``), one 64-sample saturating burst in every segment of a four-segment packet, a DC offset at the ADC, energy 20 ns ahead of the first path that repeats the preamble and SFD but not the STS, the same at twice the amplitude of a line-of-sight path 29.2 samples behind it, and a packet whose STS pulses do not follow the key unit's words
    * - Registers
      - every field written and read back, reset values, byte strobes, PSLVERR cases, EVENTS cleared in the cycle of a new event, IRQ_EN against ``o_irq``, every configuration check, address bits 1:0 ignored, configuration written during a packet, CIR window while busy, an AGC gain code that changes before and after confirmation
 
@@ -148,6 +148,20 @@ pass. No result is eligible, ``PRE_NONE`` is set and the STS window is placed
 by the peak, 22 taps (D 1) or 29 taps (D 4) behind the first path, which that
 pass had found. The two cases at D 1 share the channel seed and differ only in
 the preamble length.
+
+Two line-of-sight cases hold the consistency flag to the STS power per pulse.
+Both use the length-31 code of index 1 of IEEE 802.15.4 spread by 3 chips,
+an 8-symbol SFD, one STS segment of 1,024 pulses and ADC levels given outright
+(``pulse_peak_lsb``, ``noise_lsb``).
+``los_l31_d3_spoof_early_p6`` adds a copy 29.2 samples ahead of a 48 LSB path
+at twice its amplitude, with the preamble and SFD of the packet and STS
+polarities of its own, at a noise of 0.34 LSB. ``los_l31_d3_sts_nokey`` sends
+a 39 LSB path at a noise of 1.7 LSB whose STS pulses all take polarities apart
+from the key unit's words. In both the residue in the STS CIR lies within
+``CONS_TAPS`` of ``WIN_PRE`` and passes ``CONS_POW``, so only the power per
+pulse against the preamble raises INCONSISTENT. The seed of each is the first
+from 3118 up at which the model sets the flag through that condition alone,
+3119 and 3121.
 
 Random packets
 --------------
@@ -377,8 +391,8 @@ run through the same testbench.
    * - Sub-tap interpolation, edge-tap rule, ``EDGE_CURV``
      - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``, ``los_l31_d4_roll05_win_first``, ``los_l31_d4_roll05_win_last``
      - model, truth
-   * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``
-     - ``mp_l31_d4_early_energy``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases, ``los_l31_d4_sts_absent`` (no STS pulse, so no first path)
+   * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``, ``CONS_PRE``
+     - ``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``, ``los_l31_d3_sts_nokey``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases, ``los_l31_d4_sts_absent`` (no STS pulse, so no first path)
      - model, ``expect_no_fp``, ``expect_inconsistent``
    * - Timestamp with the aligner fraction, quality figure
      - every case, both ``ts_frac`` cases
@@ -419,8 +433,8 @@ run through the same testbench.
    * - Use case 2, noise only
      - ``los_l127_d4_noise_sweep``, 24 noise packets of ``make accuracy-ci``
      - model
-   * - Use case 2, early energy
-     - ``mp_l31_d4_early_energy``, four early packets of ``make accuracy-ci``
+   * - Use case 2, early energy and an STS without the key
+     - ``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``, ``los_l31_d3_sts_nokey``, four early packets and four packets without the key of ``make accuracy-ci``
      - INCONSISTENT expected, model
    * - Use case 3, interferer and saturation bursts
      - ``mp_l127_d4_cw20``, ``mp_l127_d1_sat_seg4``
@@ -1058,9 +1072,10 @@ testbench tests for X with a reduction XOR instead.
 Not yet run
 -----------
 
-At the top level, early energy runs in ``mp_l31_d4_early_energy`` and the
-four early packets of ``make accuracy-ci``. Its detection rate is measured
-only by ``make accuracy``.
+At the top level, early energy and an STS without the key run in
+``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``,
+``los_l31_d3_sts_nokey`` and eight packets of ``make accuracy-ci``. Their
+detection rates are measured only by ``make accuracy``.
 
 ``los_l31_d4_seg1`` is the only case run at gate level. The reduced sizes of
 the layout flow are parameters of single units, and the model has no reduced
