@@ -110,9 +110,11 @@ SFD decision
 
 A preamble whose only qualified blocks hold SFD symbols gives no preamble
 first path. Such a packet reports ``PRE_NONE``, its STS window is placed by
-the peak tap, and a multipath packet can then report ``INCONSISTENT``, as
-``mp_l31_d4_abort_done`` (32-symbol preamble) does and expects. The
-reference block of the qualification can itself hold SFD symbols.
+the peak tap, and it always reports ``INCONSISTENT``, because the
+consistency test then has no preamble level to compare the STS with. Every
+directed case with a 32-symbol preamble at code length 31 and spread 4 ends
+this way (31 of them state it). The reference block of the qualification can
+itself hold SFD symbols.
 
 With an SFD shorter than 6 symbols and a code of 64 or more elements, the
 pass of the block just before the SFD can complete after the match and is
@@ -151,6 +153,40 @@ its phase from the step between symbols was proposed and is not built.
 A confirmation on noise still ends in an SFD match on noise in about 2% of
 searches (floating-point Monte Carlo, SFD chapter). No top-level case
 confirms on noise alone.
+
+Consistency flag
+----------------
+
+The consistency test compares the STS power per pulse at ``WIN_PRE`` with the
+preamble power per pulse at the preamble first path. A sender that makes its
+STS pulses much stronger per pulse than its copy of the preamble sets both
+powers itself. In the case of design review 53 (a preamble copy 20 taps ahead
+and 6 dB under the true path, its own polarities at about 3.3 times the noise
+per pulse during a 1,024-pulse STS) one tooth of its residue, which repeats
+every 16 taps, lands at ``WIN_PRE`` above the threshold while the earlier
+teeth stay under it, and about 15% of such packets report a consistent first
+path 20 taps early (the review's Monte Carlo, not a run of the repository).
+A reference taken from the STS samples themselves, such as the incoherent
+energy at the taps around ``WIN_PRE``, would catch it and is not built.
+
+Early energy without a copy of the preamble that arrives within
+``CONS_TAPS`` taps of the true path leaves a residue that looks like a weak
+genuine path, and it can move the first path ahead by up to ``CONS_TAPS``
+taps. No population of the accuracy runs places early energy that close.
+
+The pass count of a preamble pass is decided when its first tap reaches
+``cuwb_fp``, while ``cuwb_sfd`` admits a pass by the start of its block. A
+pass admitted just before an SFD timeout can reach ``cuwb_fp`` just after it
+and is then counted as the first pass of the new preamble CIR, so every later
+pass of that CIR is counted one too high, and its level per pulse is taken up
+to 6 dB too low. That only makes the test more lenient. ``LC`` of a zero
+count is not defined by the first-path chapter, and the RTL and the model
+both take ``LG(0) - 64``. A zero count arises only with ``PRE_NONE``, which
+sets the flag anyway, or with a code without non-zero elements.
+
+The register proof (``make formal``, ``csr_regs``) assumes a requester that
+never starts an access phase without its setup cycle, so an access cut by a
+reset is covered by the top-level cases and an assertion only.
 
 Verification
 ------------

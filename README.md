@@ -41,7 +41,8 @@ APB4 register port with an interrupt.
 - First path: 64-bin log-power noise histogram with a programmable quantile,
   threshold from noise and peak, parallel search back with a run rule,
   sub-tap interpolation to 1/64 tap with a programmable edge curvature, STS
-  against preamble consistency flag, quality figure and a 40-bit timestamp.
+  against preamble consistency flag (position, power and power per pulse
+  against the preamble), quality figure and a 40-bit timestamp.
 - Registers: APB4 map with configuration shadowed at START, events and
   interrupt, counters and a CIR readout window. The C header is
   `sw/cuwb_regs.h`.
@@ -62,7 +63,11 @@ runs the full channel counts, `make accuracy-chain` the block-level study of
 acquisition under offset, `make test-seeds` and `make test-rand` repeat cases
 over seeds, `make test-systime` runs through the first change of
 `SYSTIME_HI`, `make synth` and `make pnr` run the OpenROAD flow on ASAP7, and
-`make gls-reset` and `make gls-top` simulate the netlist. The tools are
+`make gls-reset` and `make gls-top` simulate the netlist. `make pnr` lays out
+the whole block as 26 rows (`cuwb_sts_feed`, `cuwb_csr` and `cuwb_sfd` whole,
+`cuwb_sts_corr` and `cuwb_fp` at their layout sizes, and the 21 pieces of
+`cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb`), and `make pnr-report` fails on a
+missing, unclean or stale row. The tools are
 Verilator 5.052 with `z3`, slang, Yosys with `read_slang`, SymbiYosys with
 yices and bitwuzla, `eqy`, the OpenROAD flow, Icarus Verilog, g++ and Python
 3 with NumPy.
@@ -80,10 +85,10 @@ the RTL on every top-level case.
 | SFD timeout corner case over case seeds 31001 to 31050 | `los_l31_d4_sfd_timeout`, `los_l31_d4_decoy_sfd_timeout200` and `los_l31_d4_decoy_pre_loss` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50 | all pass | `make test-seeds` |
 | Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 435,813 checks, none failed | all pass | `make test-unit` |
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
-| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
+| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency test as before it; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
-| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path, early energy 996 of 1,000 (99.60%) flagged, model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
-| Use case 2 at up to 40 ppm | noise only 775 of 791, early energy 767 of 789, model engine, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
+| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey` |
+| Use case 2 at up to 40 ppm | noise only 775 of 791, early energy (0 to 6 dB below the strongest path) 767 of 789, model engine, before the per-pulse consistency test, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
 | Use case 3 at up to 40 ppm | interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
 | Use case 4, result latency | worst 794 cycles over the 37 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
 | Noise estimate on white noise | KS 0.0250 over 1,000 RTL packets, 0.0267 over 994 model packets at 0 ppm | KS under the limit of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=rtl ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
@@ -112,7 +117,11 @@ gives the detail of each entry.
 - Confirmation at 40 ppm and the lowest SNR reaches 97.6% within the preamble limit, and a packet missed in its first sweep is lost.
 - The carrier loop's last command can act up to 68 chips into segment 0 (design review 21), because the match can follow the block's command cycle.
 - The carrier loop's residual and the alias check's wrong-turn rate come from block-level simulation only.
-- A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE`, and a multipath packet can then report `INCONSISTENT`.
+- A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE` and then always `INCONSISTENT`, because the consistency test has no preamble level; every 32-symbol preamble of code length 31 and spread 4 ends so.
+- A sender whose STS pulses are much stronger per pulse than its copy of the preamble passes the consistency test in about 15% of packets (design review 53), because the reference comes from the preamble, not from the STS samples.
+- Early energy without a copy of the preamble within `CONS_TAPS` taps of the true path can move the first path ahead by up to `CONS_TAPS` taps, because its residue looks like a weak genuine path.
+- A preamble pass admitted just before an SFD timeout is counted in the next preamble CIR, which makes the per-pulse test up to 6 dB more lenient, because the pass count is taken where the pass reaches the first-path unit.
+- The register proof does not cover an APB access cut by a reset, because its requester never skips a setup cycle; top-level cases and an assertion do.
 - With an SFD shorter than 6 symbols and a code of 64 or more elements the last block before the SFD can be lost (design review 33), because its pass ends after the match.
 - The SFD decision rests on the -1 elements of the pattern against faded preamble windows, so patterns with few of them are weak (design review 37).
 - The 64-symbol SFD example needs about 15 dB per symbol and cannot be used at the lowest SNR of the requirements (design review 38).
