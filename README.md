@@ -97,7 +97,7 @@ the RTL on every top-level case.
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Layout | `cuwb_fe_delay` and `cuwb_csr` clean against `syn/constraint.sdc`; `cuwb_fe_blank_dc` misses BC hold by 0.8 ps, `cuwb_fe_nbi_det` WC setup by 10.8 ps; six pieces not laid out under the present constraints, and earlier rows not re-timed (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 1,531 s on 8 cores of a clean clone with an empty HOME (lint and elab 21 s, test 483 s, coverage 86 s, formal 49 s, mutants 892 s); not timed on 2 cores on this revision | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| CI time | 2,332 s on 8 cores of a clean clone with an empty HOME, with layouts and synthesis running on the same machine (lint and elab 71 s, test 1,132 s, coverage 173 s, formal 147 s, mutants 793 s); not timed on 2 cores or on an idle machine on this revision (**miss** under that load) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
@@ -146,6 +146,6 @@ gives the detail of each entry.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - The synthesis figures come from an earlier revision, because synthesis was not run on this one.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
-- `.ci/run` has not been timed on 2 cores on this revision (the previous revision took 4,222 s there), because the machine had 8.
+- `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (an earlier revision took 4,222 s on 2 cores), and on 8 cores it took 39 minutes while layouts ran beside it, because the machine was shared with the layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
 - Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and three top-level cases fail.
