@@ -54,7 +54,10 @@ and the preamble first path, and hands one polarity per pulse to
 ``cuwb_sts_corr``. The correlator keeps 256 complex lags per segment in 32
 lanes and two banks. ``cuwb_seg_comb`` estimates each segment's residual phase,
 combines the segments and streams the final CIR to ``cuwb_fp``, which reports
-the first path, the timestamp and the quality figures to ``cuwb_csr``.
+the first path, the timestamp and the quality figures to ``cuwb_csr``. Its
+consistency flag also compares the STS power per pulse at the preamble first
+path with the preamble power per pulse there, which energy whose polarities
+do not follow the key cannot match.
 
 Carrier and drift
 -----------------
@@ -169,9 +172,13 @@ raised against it later. The fixes are part of the design:
   pass. A result published only at block boundaries was lost when the match
   came between a pass and the next block start, and a block that holds SFD
   symbols has too little gain for a first path.
-* A packet without such a result reports ``PRE_NONE``, so that firmware can
-  tell a consistency check against the peak tap from one against a preamble
-  first path.
+* A packet without such a result reports ``PRE_NONE`` and ``INCONSISTENT``,
+  because its STS has no preamble level per pulse to be checked against.
+* The consistency test scales both CIRs to one pulse from the configuration
+  and the pass count alone (``8 * Wc * n`` for the preamble, the STS pulse
+  count for the STS), so it needs no reference from the STS samples. A
+  sender that sends its STS pulses far stronger than its copy of the preamble
+  is therefore not caught (design review 53).
 
 ``doc/design_review.rst`` lists every finding with its test.
 
