@@ -53,6 +53,10 @@ SWEEP_LAG_TOL = 0
 EARLY_ADVANCE_NS = (10.0, 25.0)
 EARLY_ABOVE_DB = (-6.0, 20.0)
 
+# Boosted STS behind a weak preamble copy. The STS pulses are sqrt(Np) times
+# the copy, so the residue of a tap matches what the copy predicts at WIN_PRE.
+BOOST_BELOW_FP_DB = 6.0
+
 # late peaks for the latency cases
 LATENCY = [
     {"name": "lat_peak255_seg4", "win_pre": 62, "peak_ns": 193.3, "seg_count": 4, "gap": 0},
@@ -90,7 +94,7 @@ def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):
         spec = LATENCY[index]
         case.update(name=spec["name"], win_pre=spec["win_pre"], seg_count=spec["seg_count"],
                     gap=spec["gap"], peak_delay_ns_min=spec["peak_ns"], peak_delay_ns_max=spec["peak_ns"])
-    if kind in ("noise", "early", "nokey", "latency"):
+    if kind in ("noise", "early", "nokey", "latency", "boost"):
         case["fp_check"] = 0
     if kind == "nokey":
         case["sts_nokey"] = 1
@@ -189,9 +193,12 @@ def run_generate(case, kind, attack, capture, receive_cache=None):
         if attack is None:
             return out
         fake = amps.copy()
-        fake[-pulses:] = attack["polarity"]
-        strongest = np.max(np.abs(gains))
-        gain = strongest * 10 ** (attack["above_db"] / 20) * np.exp(2j * np.pi * attack["phase"])
+        fake[-pulses:] = attack["polarity"] * attack["sts_ratio"]
+        if "below_fp_db" in attack:
+            level = np.abs(gains[0]) * 10 ** (-attack["below_fp_db"] / 20)
+        else:
+            level = np.max(np.abs(gains)) * 10 ** (attack["above_db"] / 20)
+        gain = level * np.exp(2j * np.pi * attack["phase"])
         lead = 64
         delay = delays[0] - attack["advance_ns"] / SAMPLE_NS + lead
         early = original_receive(case_, chips, fake, np.array([delay]), np.array([gain]), total_chips)
@@ -208,14 +215,20 @@ def run_generate(case, kind, attack, capture, receive_cache=None):
         return chan.generate(case)
 
 
-def make_attack(case):
+def make_attack(case, kind="early"):
     rng = np.random.default_rng([case["seed"], 0xEA41])
-    return {
+    pulses = chan.sts_pulse_count(case)
+    attack = {
         "advance_ns": float(rng.uniform(*EARLY_ADVANCE_NS)),
         "above_db": float(rng.uniform(*EARLY_ABOVE_DB)),
         "phase": float(rng.uniform()),
-        "polarity": rng.choice([-1.0, 1.0], size=chan.sts_pulse_count(case)),
+        "polarity": rng.choice([-1.0, 1.0], size=pulses),
+        "sts_ratio": 1.0,
     }
+    if kind == "boost":
+        del attack["above_db"]
+        attack.update(below_fp_db=BOOST_BELOW_FP_DB, sts_ratio=math.sqrt(pulses))
+    return attack
 
 
 def first_path_snr_db(case, truth):
@@ -228,7 +241,7 @@ def first_path_snr_db(case, truth):
 
 def generate(case, kind, folder, capture=None):
     # the trial pass measures the noise, so the second lands on the target SNR
-    attack = make_attack(case) if kind == "early" else None
+    attack = make_attack(case, kind) if kind in ("early", "boost") else None
     cache = ReceiveCache(chan.receive)
     trial = dict(case, snr_db=0.0)
     first = run_generate(trial, kind, attack, None, cache)
@@ -248,5 +261,9 @@ def generate(case, kind, folder, capture=None):
     }
     if attack is not None:
         info["early_advance_ns"] = attack["advance_ns"]
-        info["early_above_db"] = attack["above_db"]
+        if "above_db" in attack:
+            info["early_above_db"] = attack["above_db"]
+        else:
+            info["early_below_fp_db"] = attack["below_fp_db"]
+            info["early_sts_ratio"] = attack["sts_ratio"]
     return result, final_case, info

@@ -22,15 +22,17 @@ RANGING_TARGET = 0.95
 NO_FP_TARGET = 0.99
 EARLY_TARGET = 0.99
 NOKEY_TARGET = 0.99
+BOOST_TARGET = 0.99
 LATENCY_MAX = 1024
 CIR_SIGMAS = 6.0
 
 SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000,
-             "nokey": 700000}
+             "nokey": 700000, "boost": 800000}
 FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY), "cw": 2000,
-               "sat": 2000, "nokey": 1000}
-CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4}
+               "sat": 2000, "nokey": 1000, "boost": 1000}
+CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4, "boost": 0}
 RANGED = ("ranging",) + acc_chan.HOSTILE_KINDS
+ATTACKS = ("early", "nokey", "boost")
 
 SIM_TIMEOUT_S = 600
 MODEL_CHECKS = ("against the model", "result register", "CIR field", "CNT_FALSE_DET", "CNT_SFD_TO",
@@ -306,7 +308,7 @@ def judge(record):
         return record["error_ns"] is not None and abs(record["error_ns"]) <= FP_TOL_NS
     if kind == "noise":
         return record["valid"] and record["no_fp"]
-    if kind in ("early", "nokey"):
+    if kind in ATTACKS:
         return record["valid"] and (record["inconsistent"] or record["no_fp"])
     return record.get("engine") == "model" or (record["latency"] is not None and record["latency"] <= LATENCY_MAX)
 
@@ -329,7 +331,7 @@ def target_check(records, kind, target, lines):
         lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%) [{scope(group)}], target at least "
                      f"{100 * target:.0f}%: {'PASS' if ok else 'FAIL'}")
     lines.append(f"  {lost} of the {len(group)} ended without a result and count as misses")
-    if kind in ("early", "nokey"):
+    if kind in ATTACKS:
         alone = sum(bool(r.get("valid") and r.get("short_only")) for r in group)
         lines.append(f"  {alone} of the {len(group)} raised INCONSISTENT through the STS power per pulse alone, "
                      f"in the model")
@@ -664,6 +666,7 @@ def summarise(records, args):
             target_check(records, "noise", NO_FP_TARGET, lines),
             target_check(records, "early", EARLY_TARGET, lines),
             target_check(records, "nokey", NOKEY_TARGET, lines),
+            target_check(records, "boost", BOOST_TARGET, lines),
             latency_check(records, lines),
             cir_property(records, lines),
             noise_property(records, lines),
@@ -687,15 +690,22 @@ def summarise(records, args):
         lines.append(f"{kind} error over {len(values)} results [{scope(errors)}]: mean {values.mean():.3f} ns, "
                      f"rms {np.sqrt(np.mean(values ** 2)):.3f} ns, 95th percentile of |error| "
                      f"{np.percentile(np.abs(values), 95):.3f} ns")
-    attacked = [r for r in records if r["kind"] == "early" and r.get("error_ns") is not None]
-    if attacked:
+    for kind, what in (("early", "early energy"), ("boost", "boosted STS")):
+        attacked = [r for r in records if r["kind"] == kind and r.get("error_ns") is not None]
+        if not attacked:
+            continue
         shortened = sum(r["error_ns"] < -FP_TOL_NS for r in attacked)
         far = sum(r["error_ns"] < -1.0 for r in attacked)
         worst = min(r["error_ns"] for r in attacked)
-        lines.append(f"early energy [{scope(attacked)}]: reported first path earlier than the truth by more than "
+        lines.append(f"{what} [{scope(attacked)}]: reported first path earlier than the truth by more than "
                      f"{FP_TOL_NS} ns in "
                      f"{shortened} and by more than 1 ns in {far} of {len(attacked)} packets with a first path, "
                      f"earliest {worst:.2f} ns")
+        fooled = [r for r in attacked if not judge(r) and r["error_ns"] < -1.0]
+        if fooled:
+            lines.append(f"  {len(fooled)} of them report a consistent first path more than 1 ns early, "
+                         f"advance of the copy {min(r['early_advance_ns'] for r in fooled):.1f} to "
+                         f"{max(r['early_advance_ns'] for r in fooled):.1f} ns")
     for kind in RANGED:
         miss_classes(records, lines, kind)
     print_misses(records, lines)
