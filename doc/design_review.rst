@@ -286,7 +286,7 @@ the last column names the test or run that covers it or says that none does.
      - A sender copies the preamble 20 taps ahead of the true path, 6 dB under it, and sends its own random polarities at that delay during the STS at about 3.3 times the noise per pulse (1,024 pulses, ``WIN_PRE`` 32). Its residue repeats every 16 taps. When the teeth at taps 0 and 16 stay under the threshold and the one at 32 crosses it, the first path lies at ``WIN_PRE`` with STS power per pulse above the preamble copy's, and 15% of such packets report a consistent first path 20 taps early.
      - high
      - None yet. The test compares two powers that the sender sets apart. A reference taken from the STS samples themselves, such as the incoherent energy at the taps around ``WIN_PRE`` against the coherent power there, would catch it and is not built. The scope of the flag in the first-path chapter and in the interface now excludes such senders, and the README lists the case.
-     - The review's Monte Carlo (14.9% to 15.9% of packets pass). None in the repository
+     - The review's Monte Carlo (14.9% to 15.9% of packets pass), and the boosted-STS population of the accuracy runs (``make accuracy ACC_ENGINE=model ACC_KINDS=boost``, 138 of 1,000 pass)
    * - 54
      - The chapter took the residue power as exponential and gave ``exp(-63)`` for reaching ``CONS_PRE``. A residue of real random polarities times a path of fixed phase is chi-square with one degree of freedom.
      - low

@@ -166,8 +166,8 @@ per pulse during a 1,024-pulse STS) one tooth of its residue, which repeats
 every 16 taps, lands at ``WIN_PRE`` above the threshold while the earlier
 teeth stay under it, and the packet reports a consistent first path at the
 copy. The boosted-STS run of the accuracy runs document, with the copy 10 to
-25 ns ahead, measures this in 40 of 300 packets (13.3%, a partial count of
-1,000, model engine), and the review's Monte Carlo gave 14.9% to 15.9%.
+25 ns ahead, measures this in 138 of 1,000 packets (13.8%, model engine), and
+the review's Monte Carlo gave 14.9% to 15.9%.
 A reference taken from the STS samples themselves, such as the incoherent
 energy at the taps around ``WIN_PRE``, would catch it and is not built.
 

@@ -118,7 +118,7 @@ gives the detail of each entry.
 - The carrier loop's last command can act up to 68 chips into segment 0 (design review 21), because the match can follow the block's command cycle.
 - The carrier loop's residual and the alias check's wrong-turn rate come from block-level simulation only.
 - A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE` and then always `INCONSISTENT`, because the consistency test has no preamble level; every 32-symbol preamble of code length 31 and spread 4 ends so.
-- A sender whose STS pulses are much stronger per pulse than its copy of the preamble passes the consistency test in about 15% of packets (design review 53), because the reference comes from the preamble, not from the STS samples.
+- A sender whose STS pulses are much stronger per pulse than its copy of the preamble passes the consistency test in 138 of 1,000 packets of the boosted-STS population (design review 53), because the reference comes from the preamble, not from the STS samples.
 - Early energy without a copy of the preamble within `CONS_TAPS` taps of the true path can move the first path ahead by up to `CONS_TAPS` taps, because its residue looks like a weak genuine path.
 - A preamble pass admitted just before an SFD timeout is counted in the next preamble CIR, which makes the per-pulse test up to 6 dB more lenient, because the pass count is taken where the pass reaches the first-path unit.
 - The register proof does not cover an APB access cut by a reset, because its requester never skips a setup cycle; top-level cases and an assertion do.
