@@ -87,7 +87,7 @@ the RTL on every top-level case.
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
 | Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency test as before it; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
-| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey` |
+| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; early energy whose STS pulses are 30 dB stronger than its preamble copy 855 of 1,000 (85.50%, **miss**); model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost` |
 | Use case 2 at up to 40 ppm | noise only 775 of 791, early energy (0 to 6 dB below the strongest path) 767 of 789, model engine, before the per-pulse consistency test, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
 | Use case 3 at up to 40 ppm | interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
 | Use case 4, result latency | worst 794 cycles over the 41 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
