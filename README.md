@@ -41,7 +41,8 @@ APB4 register port with an interrupt.
 - First path: 64-bin log-power noise histogram with a programmable quantile,
   threshold from noise and peak, parallel search back with a run rule,
   sub-tap interpolation to 1/64 tap with a programmable edge curvature, STS
-  against preamble consistency flag, quality figure and a 40-bit timestamp.
+  against preamble consistency flag (position, power and power per pulse
+  against the preamble), quality figure and a 40-bit timestamp.
 - Registers: APB4 map with configuration shadowed at START, events and
   interrupt, counters and a CIR readout window. The C header is
   `sw/cuwb_regs.h`.
@@ -62,7 +63,11 @@ runs the full channel counts, `make accuracy-chain` the block-level study of
 acquisition under offset, `make test-seeds` and `make test-rand` repeat cases
 over seeds, `make test-systime` runs through the first change of
 `SYSTIME_HI`, `make synth` and `make pnr` run the OpenROAD flow on ASAP7, and
-`make gls-reset` and `make gls-top` simulate the netlist. The tools are
+`make gls-reset` and `make gls-top` simulate the netlist. `make pnr` lays out
+the whole block as 26 rows (`cuwb_sts_feed`, `cuwb_csr` and `cuwb_sfd` whole,
+`cuwb_sts_corr` and `cuwb_fp` at their layout sizes, and the 21 pieces of
+`cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb`), and `make pnr-report` fails on a
+missing, unclean or stale row. The tools are
 Verilator 5.052 with `z3`, slang, Yosys with `read_slang`, SymbiYosys with
 yices and bitwuzla, `eqy`, the OpenROAD flow, Icarus Verilog, g++ and Python
 3 with NumPy.
@@ -76,23 +81,23 @@ the RTL on every top-level case.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Lint, elaboration | clean, one reasoned waiver | clean | `make lint`, `make elab` |
-| Top-level cases | 113 of 116 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
-| SFD timeout corner case over case seeds 31001 to 31050 | `los_l31_d4_sfd_timeout`, `los_l31_d4_decoy_sfd_timeout200` and `los_l31_d4_decoy_pre_loss` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50 | all pass | `make test-seeds` |
-| Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 435,813 checks, none failed | all pass | `make test-unit` |
+| Top-level cases | 123 of 126 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
+| SFD timeout corner case over case seeds 31001 to 31050 | `los_l31_d4_sfd_timeout`, `los_l31_d4_decoy_sfd_timeout200` and `los_l31_d4_decoy_pre_loss` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50; `los_l31_d4_sfd_timeout` and `los_l31_d4_ppm_p3_sfd_timeout` rerun on this revision, the other two on the revision before the per-pulse consistency test | all pass | `make test-seeds` |
+| Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 1,123,360 checks, none failed | all pass | `make test-unit` |
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
-| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
+| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency test as before it; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
-| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path, early energy 996 of 1,000 (99.60%) flagged, model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
-| Use case 2 at up to 40 ppm | noise only 775 of 791, early energy 767 of 789, model engine, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
+| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; early energy whose STS pulses are 30 dB stronger than its preamble copy 855 of 1,000 (85.50%, **miss**); model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost` |
+| Use case 2 at up to 40 ppm | noise only 775 of 791, early energy (0 to 6 dB below the strongest path) 767 of 789, model engine, before the per-pulse consistency test, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
 | Use case 3 at up to 40 ppm | interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
-| Use case 4, result latency | worst 794 cycles over the 37 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
+| Use case 4, result latency | worst 794 cycles over the 41 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
 | Noise estimate on white noise | KS 0.0250 over 1,000 RTL packets, 0.0267 over 994 model packets at 0 ppm | KS under the limit of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=rtl ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | First-path error at the window edges | within 0.05 ns on tap 0 and tap 255, also with a second pulse shape | 0.3 ns | `make test-top` |
-| Coverage | lines 1,019 of 1,124 (90.66%), branches 1,359 of 1,376 (98.76%), 40 of 40 cover points | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 1,048 of 1,160 (90.34%), branches 1,365 of 1,382 (98.77%), 40 of 40 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Layout | `cuwb_fe_delay` and `cuwb_csr` clean against `syn/constraint.sdc`; `cuwb_fe_blank_dc` misses BC hold by 0.8 ps, `cuwb_fe_nbi_det` WC setup by 10.8 ps; six pieces not laid out under the present constraints, and earlier rows not re-timed (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 1,531 s on 8 cores of a clean clone with an empty HOME (lint and elab 21 s, test 483 s, coverage 86 s, formal 49 s, mutants 892 s); not timed on 2 cores on this revision | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| CI time | 2,332 s on 8 cores of a clean clone with an empty HOME, with layouts and synthesis running on the same machine (lint and elab 71 s, test 1,132 s, coverage 173 s, formal 147 s, mutants 793 s); not timed on 2 cores or on an idle machine on this revision (**miss** under that load) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
@@ -112,7 +117,11 @@ gives the detail of each entry.
 - Confirmation at 40 ppm and the lowest SNR reaches 97.6% within the preamble limit, and a packet missed in its first sweep is lost.
 - The carrier loop's last command can act up to 68 chips into segment 0 (design review 21), because the match can follow the block's command cycle.
 - The carrier loop's residual and the alias check's wrong-turn rate come from block-level simulation only.
-- A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE`, and a multipath packet can then report `INCONSISTENT`.
+- A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE` and then always `INCONSISTENT`, because the consistency test has no preamble level; every 32-symbol preamble of code length 31 and spread 4 ends so.
+- A sender whose STS pulses are much stronger per pulse than its copy of the preamble passes the consistency test in 138 of 1,000 packets of the boosted-STS population (design review 53), because the reference comes from the preamble, not from the STS samples.
+- Early energy without a copy of the preamble within `CONS_TAPS` taps of the true path can move the first path ahead by up to `CONS_TAPS` taps, because its residue looks like a weak genuine path.
+- A preamble pass admitted just before an SFD timeout is counted in the next preamble CIR, which makes the per-pulse test up to 6 dB more lenient, because the pass count is taken where the pass reaches the first-path unit.
+- The register proof does not cover an APB access cut by a reset, because its requester never skips a setup cycle; top-level cases and an assertion do.
 - With an SFD shorter than 6 symbols and a code of 64 or more elements the last block before the SFD can be lost (design review 33), because its pass ends after the match.
 - The SFD decision rests on the -1 elements of the pattern against faded preamble windows, so patterns with few of them are weak (design review 37).
 - The 64-symbol SFD example needs about 15 dB per symbol and cannot be used at the lowest SNR of the requirements (design review 38).
@@ -137,6 +146,6 @@ gives the detail of each entry.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - The synthesis figures come from an earlier revision, because synthesis was not run on this one.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
-- `.ci/run` has not been timed on 2 cores on this revision (the previous revision took 4,222 s there), because the machine had 8.
+- `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (an earlier revision took 4,222 s on 2 cores), and on 8 cores it took 39 minutes while layouts ran beside it, because the machine was shared with the layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
 - Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and three top-level cases fail.
