@@ -374,31 +374,67 @@ No piece holds the following:
 Layout runs
 -----------
 
-``make pnr PNR_UNITS=<unit or piece>`` runs the stock flow on one unit or
-piece, and ``make pnr-report`` times every routed row again at both corners,
-with extracted parasitics and propagated clock trees, against
-``syn/constraint.sdc`` itself. The constraints that the flow writes after
-clock-tree synthesis are not used, because that stage of this OpenROAD marks
-the virtual port clock as propagated and drops its latency. For the same
-reason the constraints carry the port clock latency (60 ps early, 140 ps
-late) inside the port delays instead of as latency of the virtual clock, so
-the flow repairs hold against the same port timing as the check. The
-minimum input delay of 32 ps is the smallest clock-to-output delay of the
-fastest flop in the fast-corner library, and with the early latency it puts
-the launching flop of a neighbouring unit at 92 ps after the clock edge. A row fails when
-its check was not timed against ``syn/constraint.sdc``, when a figure is
-missing, or when any slack is negative, any net is unrouted or any DRC
-violation is left.
+``make pnr`` lays out the whole block as 26 rows, each one run of the stock
+flow (``make pnr-unit-<row>``). ``cuwb_sts_feed``, ``cuwb_csr`` and
+``cuwb_sfd`` are laid out whole, ``cuwb_sts_corr`` and ``cuwb_fp`` at their
+layout sizes, and ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` as the 21
+pieces of ``PNR_PIECES``. ``make pnr-report`` times every routed row again
+at both corners, with extracted parasitics and propagated clock trees,
+against ``syn/constraint.sdc`` itself. The constraints that the flow writes
+after clock-tree synthesis are not used, because that stage of this OpenROAD
+marks the virtual port clock as propagated and drops its latency.
 
-At the slow corner the clock tree of a unit is about twice the early port
+The ports of a row face flops of the neighbouring units on the same clock
+tree. They are timed from a virtual clock, and the insertion delay measured
+on routed units, 61 ps early and 144 ps late, is added to the port delays
+instead of being set as latency of that clock, for the reason above. Every
+data input is driven by the QN pin of ``DFFHQNx1_ASAP7_75t_R``, and every
+output is loaded with the D pin of the same flop (0.621 fF, its larger value,
+which is that of the fast corner). The minimum input delay of 32 ps is the
+smallest clock-to-QN delay of that flop at the fast corner. Both clocks have
+a period of 2,003 ps and an uncertainty of 20 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port delay
+     - Value (ps)
+     - Made of
+   * - Input, maximum
+     - 744
+     - 600 ps after the launching edge, launched 144 ps late
+   * - Input, minimum
+     - 93
+     - 32 ps after the launching edge, launched 61 ps early
+   * - Output, maximum
+     - 539
+     - 600 ps before the capturing edge, captured 61 ps early
+   * - Output, minimum
+     - -94
+     - 50 ps of hold, captured 144 ps late
+
+At the slow corner the clock tree of a row is about twice the early port
 latency, so every input bit that a flop captures directly takes a chain of
 hold buffers. Hold repair in clock-tree synthesis and global routing may
 therefore insert buffers up to half the instance count
-(``syn/hold_buffers.tcl``), instead of the default fifth.
+(``syn/hold_buffers.tcl``), instead of the default fifth. It repairs to a
+margin of 25 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The clock tree
+that global routing estimates is slower than the routed one, and an output
+driven straight by a flop is captured by the ideal port clock, so such an
+output loses about 11 ps of hold at BC between the repair and the check.
 
-``make pnr`` records the revision it started from, marked dirty when
-``rtl/`` or ``syn/`` differed from it. The rows below are printed by
-``make pnr-report``, each on the revision named in its row.
+``make pnr`` records the revision that a row starts from, marked dirty when
+``rtl/`` or ``syn/`` differed from it, and the blob of every RTL file that
+the row reads and of ``syn/constraint.sdc``. ``make pnr-report`` fails a row
+that has no routed layout, a row whose files differ from the checked-out
+ones (stale), a row whose check was not timed against
+``syn/constraint.sdc``, and a row with a negative slack, an unrouted net or
+a DRC violation. A change of ``syn/config.mk`` or of the layout scripts
+alone leaves a row current.
+
+The rows below are printed by ``make pnr-report``, each laid out on the
+revision in its last column, whose RTL of the row and constraints are those
+of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -414,69 +450,134 @@ therefore insert buffers up to half the instance count
      - DRC
      - Unrouted nets
      - Revision
-   * - ``cuwb_fe_delay``
-     - 997
-     - 281
-     - 0.22
-     - 644.2
-     - 25.5
-     - 996.5
-     - 1.2
+   * - ``cuwb_sts_feed``
+     - 5,602
+     - 798
+     - 0.42
+     - 112.0
+     - 22.3
+     - 434.0
+     - 9.9
      - 0
      - 0
-     - 536f4c5
+     - 1011432
    * - ``cuwb_csr``
-     - 12,113
-     - 1,981
+     - 12,731
+     - 2,092
      - 0.46
-     - 259.5
-     - 25.9
-     - 506.2
-     - 23.0
+     - 257.7
+     - 44.8
+     - 503.4
+     - 27.7
      - 0
      - 0
-     - d06e85e
+     - 4c089d2
+   * - ``cuwb_fe_nco``
+     - 2,977
+     - 374
+     - 0.42
+     - 845.0
+     - 31.6
+     - 1,076.7
+     - 13.1
+     - 0
+     - 0
+     - 4f8d025
    * - ``cuwb_fe_blank_dc``
      - 2,374
-     - 304
-     - 0.42
-     - 722.9
-     - 20.9
-     - 1,102.2
-     - **-0.8**
+     - 309
+     - 0.43
+     - 723.3
+     - 30.4
+     - 1,089.5
+     - 13.0
      - 0
      - 0
-     - 9f830dc
-   * - ``cuwb_fe_nbi_det``
-     - 29,177
-     - 3,893
-     - 0.41
-     - **-10.8**
-     - 49.5
-     - 522.7
-     - 14.6
+     - 4f8d025
+   * - ``cuwb_fe_align``
+     - 1,709
+     - 281
+     - 0.45
+     - 775.7
+     - 13.6
+     - 1,038.1
+     - 3.8
      - 0
      - 0
-     - 4e2ac6a
+     - 1011432
+   * - ``cuwb_fe_delay``
+     - 997
+     - 277
+     - 0.22
+     - 628.6
+     - 37.0
+     - 991.2
+     - 11.4
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_acq_corr`` at LANES 4
+     - 5,647
+     - 794
+     - 0.44
+     - 164.4
+     - 24.3
+     - 457.8
+     - 3.9
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_acq_pow``
+     - 3,540
+     - 624
+     - 0.43
+     - 638.7
+     - 26.1
+     - 974.1
+     - 9.6
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_acq_strong`` at COUNT 2
+     - 3,102
+     - 468
+     - 0.44
+     - 312.0
+     - 14.0
+     - 517.3
+     - 15.4
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_acq_ctl``
+     - 1,579
+     - 272
+     - 0.46
+     - 558.2
+     - 15.1
+     - 636.8
+     - 2.9
+     - 0
+     - 0
+     - 1011432
 
-``cuwb_fe_delay`` and ``cuwb_csr`` route clean and meet setup and hold at both corners. In
-``cuwb_fe_delay`` hold repair inserted 654 buffers in clock-tree synthesis and
-135 after global routing, and its worst hold endpoints were the new write
-register and the write-data pins of the macros. In ``cuwb_csr`` it inserted
-1,982 buffers in clock-tree synthesis, and its worst hold endpoints were the
-new result input registers. The rows of earlier revisions were timed against
-the constraints that the flow writes and have not been timed again this way,
-because their runs are gone.
+Every row in the table routes with no DRC violation and no unrouted net, and
+meets setup and hold at both corners. The rows of 1011432 were repaired with
+the earlier hold margin of 10 ps, and their smallest margins are BC hold at
+output ports: 2.9 ps in ``cuwb_acq_ctl``, 3.8 ps in ``cuwb_fe_align`` and
+3.9 ps in ``cuwb_acq_corr``. With that margin ``cuwb_fe_blank_dc`` and
+``cuwb_fe_nco`` missed BC hold at an output port by 1.0 ps (``o_s0_im[3]``)
+and 0.8 ps (``o_cos0[4]``), although global routing had repaired both ports
+to 10 ps. Their rows above are second runs with the margin of 25 ps.
+``cuwb_csr`` is laid out on the RTL that ends an APB access left open by a
+reset.
 
-``cuwb_fe_blank_dc`` routes clean but misses hold at an output port
-(``io_clock`` group) by 0.8 ps at BC. Its first run on 4f05176 gave the
-same -0.8 ps with 7.9 ps of WC hold. The second run repairs hold with a
-margin of 10 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the flow
-reported 10.1 ps of hold slack after global routing, yet the check of the
-routed design still gives -0.8 ps. The cause of that difference has not been
-found.
-
-``cuwb_fe_nbi_det`` was laid out on 4e2ac6a with the constraints of that
-revision, whose port latency the flow lost after clock-tree synthesis. It
-routes clean, but against ``syn/constraint.sdc`` it misses setup by 10.8 ps
-at WC.
+``make pnr-report`` fails, because the other 16 rows have no routed layout
+at this revision: ``cuwb_sfd``, ``cuwb_sts_corr``, ``cuwb_fp``,
+``cuwb_fe_nbi_det``, ``cuwb_fe_nbi_cancel``, ``cuwb_fe_derot``,
+``cuwb_seg_comb_strong``, ``cuwb_seg_comb_cordic``, ``cuwb_seg_comb_rel``,
+``cuwb_seg_comb_csa``, ``cuwb_seg_comb_pp_piece``, ``cuwb_acq_nco``,
+``cuwb_acq_peak``, ``cuwb_acq_dot``, ``cuwb_acq_fold`` and
+``cuwb_acq_qual``. The detailed route of ``cuwb_sfd`` (1011432) was stopped
+by the operating system at 14.3 GB, 20% into its first pass, when the
+machine ran out of memory.

@@ -277,260 +277,30 @@ Every unit meets setup at both corners when synthesized alone. The tightest
 are ``cuwb_seg_comb`` (5.4 ps, a term register of the combiner datapath) and
 ``cuwb_acq`` (75.6 ps, a split product of the candidate ratio test).
 
-Layout (``make pnr``) runs the stock flow on one unit or piece at a time from
-``syn/config.mk`` and ``syn/constraint.sdc``, and slack at each corner comes from
-the routed design with extracted parasitics. The rows timed against
-``syn/constraint.sdc`` itself are in section Layout runs of the architecture
-chapter. The rows below come from earlier revisions and were timed against
-the constraints that the flow writes after clock-tree synthesis, which lack
-the port clock latency. Their runs are gone, so they have not been timed
-again.
+Layout
+------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells after synthesis
-     - Area (um2)
-     - Util
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - Unrouted nets
-   * - cuwb_sts_feed
-     - 5,602
-     - 829
-     - 0.44
-     - 180.1
-     - 14.3
-     - 506.8
-     - 13.1
-     - 0
-     - 0
-   * - cuwb_sts_corr at LANES 4
-     - 27,797
-     - 3,681
-     - 0.42
-     - 435.4
-     - 46.4
-     - 943.4
-     - 12.2
-     - 0
-     - 0
-   * - cuwb_fp at SPAN 32 BINS 16
-     - 39,026
-     - 5,039
-     - 0.42
-     - 17.2
-     - 44.9
-     - 772.7
-     - 12.9
-     - 0
-     - 0
-   * - cuwb_acq_nco
-     - 18,485
-     - 2,548
-     - 0.42
-     - 20.9
-     - 37.7
-     - 540.8
-     - 10.1
-     - 0
-     - 0
-   * - cuwb_acq_peak
-     - 14,468
-     - 1,977
-     - 0.42
-     - 265.7
-     - 46.9
-     - 876.6
-     - 23.4
-     - 0
-     - 0
-   * - cuwb_acq_dot at COUNT 2
-     - 8,140
-     - 1,113
-     - 0.43
-     - 599.9
-     - 38.1
-     - 1,187.5
-     - 20.2
-     - 0
-     - 0
-   * - cuwb_acq_fold at BANKS 4 SYMBOL_MAX 16
-     - 8,426
-     - 1,199
-     - 0.43
-     - 303.8
-     - 32.9
-     - 863.6
-     - 17.6
-     - 0
-     - 0
-   * - cuwb_acq_qual
-     - 6,255
-     - 918
-     - 0.42
-     - 697.1
-     - 12.2
-     - 1,079.9
-     - 10.6
-     - 0
-     - 0
-   * - cuwb_acq_corr at LANES 4
-     - 5,647
-     - 814
-     - 0.45
-     - 193.2
-     - 12.0
-     - 515.4
-     - 16.5
-     - 0
-     - 0
-   * - cuwb_acq_pow
-     - 3,540
-     - 633
-     - 0.44
-     - 720.7
-     - 18.3
-     - 1,088.0
-     - 8.9
-     - 0
-     - 0
-   * - cuwb_acq_strong at COUNT 2
-     - 3,102
-     - 481
-     - 0.45
-     - 358.2
-     - 5.4
-     - 587.1
-     - 12.3
-     - 0
-     - 0
-   * - cuwb_acq_ctl
-     - 1,597
-     - 289
-     - 0.49
-     - 662.0
-     - 5.5
-     - 728.5
-     - 11.7
-     - 0
-     - 0
-   * - sum of the nine pieces of cuwb_acq
-     - 69,660
-     - 9,972
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - cuwb_seg_comb_strong
-     - 14,170
-     - 2,015
-     - 0.42
-     - 861.5
-     - 62.6
-     - 1,156.2
-     - 20.6
-     - 0
-     - 0
-   * - cuwb_fe_align
-     - 1,602
-     - 274
-     - 0.47
-     - 990.3
-     - 4.3
-     - 1,211.2
-     - 11.8
-     - 0
-     - 0
-   * - cuwb_fe_nco
-     - 2,977
-     - 374
-     - 0.42
-     - 995.8
-     - 9.9
-     - 1,221.5
-     - 19.9
-     - 0
-     - 0
-   * - cuwb_fe_blank_dc
-     - 2,374
-     - 307
-     - 0.43
-     - 725.6
-     - **-0.8**
-     - 1,229.0
-     - 10.6
-     - 0
-     - 0
-
-
-Every row has every net routed and no router DRC violation, and every row
-but ``cuwb_fe_blank_dc`` has positive slack at both corners. ``cuwb_sts_feed`` was laid out whole, and ``cuwb_sts_corr`` and
-``cuwb_fp`` at their layout sizes, all three on RTL that this revision leaves
-unchanged (``cuwb_sts_feed`` and ``cuwb_sts_corr`` on earlier revisions).
-``cuwb_csr`` stopped in clock-tree synthesis in both attempts, and ``cuwb_sfd``
-did not finish in two attempts (see the known issues).
+``make pnr`` lays out every unit or piece of the block as one row, from
+``syn/config.mk`` and ``syn/constraint.sdc``, and ``make pnr-report`` times
+each routed row against ``syn/constraint.sdc`` at both corners with
+extracted parasitics. The rows, the revision of each, the port timing of the
+constraints and the hold repair are in section Layout runs of the
+architecture chapter.
 
 Units past 40,000 cells are laid out at reduced sizes, which are parameters
 of each unit's top module set by ``PNR_PARAMS_<unit>`` in ``syn/config.mk``.
 ``make pnr`` applies them, and ``make synth SYN_DESIGN=<unit> SYN_REDUCED=1``
-synthesizes a unit at the same sizes. At the slow corner, before placement,
-with the size parameters (on the previous revision, whose RTL of these units
-differs only in the scale search of ``cuwb_acq_qual``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Layout sizes (full size)
-     - Cells
-     - Area (um2)
-     - Flops
-     - Worst setup slack (ps)
-   * - cuwb_acq
-     - LANES 4 (64), SYMBOL_MAX 16 (1,024), STRONG 2 (8)
-     - 65,784
-     - 8,880
-     - 7,890
-     - 63.4
-   * - cuwb_sts_corr
-     - LANES 4 (32)
-     - 27,797
-     - 3,548
-     - 3,993
-     - 857.8
-   * - cuwb_fp
-     - SPAN 32 (256), BINS 16 (64)
-     - 35,713
-     - 4,295
-     - 2,890
-     - 256.4
-
-
-``cuwb_acq`` stays above the 60,000 cells that take 18 GB to route here,
-because the rest of it is fixed-width arithmetic that no size reaches (the
-alias products and angles, the two ratio tests, the qualification, the power
-and the inner product). ``cuwb_fe`` and ``cuwb_seg_comb`` have no layout sizes
-for the same reason. These three units are laid out as pieces instead, each
-piece one of their submodules with the parameters that its parent passes to
-it (``PNR_PIECES`` in ``syn/config.mk``, Layout pieces in ``doc/architecture.rst``
-and ``doc/units/acq.rst``). The pieces leave out the wires between them, so a
+synthesizes a unit at the same sizes. ``cuwb_acq`` stays above the 60,000
+cells that take 18 GB to route here even at its layout sizes (65,784 cells
+on an earlier revision), because the rest of it is fixed-width arithmetic
+that no size reaches (the alias products and angles, the two ratio tests,
+the qualification, the power and the inner product). ``cuwb_fe`` and
+``cuwb_seg_comb`` have no layout sizes for the same reason. These three
+units are laid out as pieces instead, each piece one of their submodules
+with the parameters that its parent passes to it (``PNR_PIECES`` in
+``syn/config.mk``, section Layout pieces of the architecture chapter and of
+the acquisition chapter). The pieces leave out the wires between them, so a
 path from one piece to another is timed only against the port delays of the
-constraints, and no layout contains one of these units whole.
-
-All nine pieces of ``cuwb_acq`` are laid out at the layout sizes of the unit,
-on the RTL of this revision, and only the five cells of ``cuwb_acq`` itself
-(the flop ``pass_qual_r`` and four gates) are in no layout. The tightest piece
-is ``cuwb_acq_nco`` (20.9 ps at WC, from the port ``i_bin_step``, where the input
-delay of the constraints takes most of the cycle). Of the eleven pieces of
-``cuwb_fe`` and ``cuwb_seg_comb``, four were laid out on this revision.
-``cuwb_seg_comb_strong``, ``cuwb_fe_align`` and ``cuwb_fe_nco`` meet every check, and
-``cuwb_fe_blank_dc`` routes clean but misses hold by 0.8 ps at WC. The others
-are in the known issues.
+constraints, and no layout contains one of these units whole. Only the five
+cells of ``cuwb_acq`` itself (the flop ``pass_qual_r`` and four gates) are in
+no piece of that unit.

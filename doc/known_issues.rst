@@ -261,25 +261,11 @@ search of ``cuwb_acq_peak`` compares 39-bit powers in one stage, and
 ``cuwb_fp`` compares nine kept block ends of 26 bits with the RMARKER in one
 stage at the SFD match.
 
-The layout runs are in section Layout runs of the architecture chapter.
-``cuwb_fe_delay`` and ``cuwb_csr``, whose write port and result inputs are
-now registered, route clean and meet setup and hold at both corners against
-``syn/constraint.sdc``. ``cuwb_fe_blank_dc`` misses hold at an output port
-by 0.8 ps at BC after two runs, the second with a hold margin of 10 ps that
-the flow reported as met after global routing, and the cause of that
-difference has not been found. ``cuwb_fe_nbi_det`` was laid out with the
-constraints of an earlier revision and misses setup by 10.8 ps at WC against
-``syn/constraint.sdc``.
-
-``cuwb_seg_comb_cordic``, ``cuwb_seg_comb_rel``, ``cuwb_seg_comb_csa``, the
-partial-product piece ``cuwb_seg_comb_pp_piece``, ``cuwb_fe_derot`` and
-``cuwb_fe_nbi_cancel`` have not been laid out under the present constraints.
-``cuwb_sfd`` has not been laid out since the present SFD decision, nor the
-``cuwb_acq`` pieces since the shared angle CORDIC and the shared conjugate-
-product module. The rows of the implementation chapter come from earlier
-revisions and were timed against the constraints that the flow writes after
-clock-tree synthesis, which lack the port clock latency, and their runs are
-gone.
+``make pnr-report`` fails, because 16 of the 26 rows of the block have no
+routed layout at this revision (section Layout runs of the architecture
+chapter names them). The detailed route of ``cuwb_sfd`` was stopped by the
+operating system at 14.3 GB, 20% into its first pass, when the machine ran
+out of memory. The ten routed rows meet every check.
 
 The layout pieces of ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` leave
 out the wires between pieces and the cells of each unit's own module, so no
