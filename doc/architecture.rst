@@ -472,6 +472,17 @@ of this revision.
      - 0
      - 0
      - 4c089d2
+   * - ``cuwb_fe_derot``
+     - 8,290
+     - 1,040
+     - 0.41
+     - 144.0
+     - 46.5
+     - 745.0
+     - 5.5
+     - 0
+     - 0
+     - 1011432
    * - ``cuwb_fe_nco``
      - 2,977
      - 374
@@ -513,6 +524,28 @@ of this revision.
      - 37.0
      - 991.2
      - 11.4
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_acq_dot`` at COUNT 2
+     - 8,160
+     - 1,081
+     - 0.42
+     - 450.3
+     - 33.7
+     - 1,028.6
+     - 13.3
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_acq_qual``
+     - 6,012
+     - 886
+     - 0.42
+     - 573.4
+     - 27.9
+     - 946.8
+     - 5.4
      - 0
      - 0
      - 1011432
@@ -572,12 +605,11 @@ to 10 ps. Their rows above are second runs with the margin of 25 ps.
 ``cuwb_csr`` is laid out on the RTL that ends an APB access left open by a
 reset.
 
-``make pnr-report`` fails, because the other 16 rows have no routed layout
+``make pnr-report`` fails, because the other 13 rows have no routed layout
 at this revision: ``cuwb_sfd``, ``cuwb_sts_corr``, ``cuwb_fp``,
-``cuwb_fe_nbi_det``, ``cuwb_fe_nbi_cancel``, ``cuwb_fe_derot``,
-``cuwb_seg_comb_strong``, ``cuwb_seg_comb_cordic``, ``cuwb_seg_comb_rel``,
-``cuwb_seg_comb_csa``, ``cuwb_seg_comb_pp_piece``, ``cuwb_acq_nco``,
-``cuwb_acq_peak``, ``cuwb_acq_dot``, ``cuwb_acq_fold`` and
-``cuwb_acq_qual``. The detailed route of ``cuwb_sfd`` (1011432) was stopped
+``cuwb_fe_nbi_det``, ``cuwb_fe_nbi_cancel``, ``cuwb_seg_comb_strong``,
+``cuwb_seg_comb_cordic``, ``cuwb_seg_comb_rel``, ``cuwb_seg_comb_csa``,
+``cuwb_seg_comb_pp_piece``, ``cuwb_acq_nco``, ``cuwb_acq_peak`` and
+``cuwb_acq_fold``. The detailed route of ``cuwb_sfd`` (1011432) was stopped
 by the operating system at 14.3 GB, 20% into its first pass, when the
 machine ran out of memory.

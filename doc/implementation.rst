@@ -1,6 +1,9 @@
 Synthesis and layout
 ====================
 
+Synthesis
+---------
+
 ``make synth`` synthesizes the whole block at full size with the OpenROAD flow
 on ASAP7, from ``syn/config.mk`` and ``syn/constraint.sdc``, and times the
 netlist at the slow (WC) and fast (BC) corners. It uses the flow's
@@ -11,26 +14,23 @@ under ``SYN_WORK``) contains ``cuwb_top``, which has no cells of its own, and on
 module per unit named ``cuwb_<unit>$cuwb_top.u_<unit>``. The flow's default of
 keeping every module above 1,000 gates makes Yosys 0.69 crash in ``opt_clean``,
 and a flat run of the block did not finish technology mapping in 1 h 53 min.
-The figures below come from the revision just before the fix of
-``cuwb_acq_qual``, which changes only the scale search of that submodule.
-They have not been measured again since the SFD decision against the
-preamble reference, the registered result inputs of ``cuwb_csr``, the
-registered write port of the STS delay line, the unsaturated slip count of
-the aligner and the shared angle CORDIC were added. That
-run of ``make synth`` took 1 h 20 min on the shared machine. Yosys
-took 1 h 08 min at 3.4 GB peak, and timing took about 5 min per corner at
-4.3 GB.
 
-Slack is from the netlist before placement, with ideal clocks and no wires.
+The figures below are from ``make synth`` on 8a97981, whose RTL and
+constraints are those of this revision. The run took 2 h 04 min on the
+shared machine. Yosys took 1 h 46 min at 3.4 GB peak, most of it in ABC, and
+timing took about 8 min per corner at 4.1 GB.
+
+Slack is from the netlist before placement, with ideal clocks and no wires,
+against the port timing of section Layout runs of the architecture chapter.
 The figures of a unit are the worst over its register and macro endpoints,
 whether the path starts in the unit, in another unit or at an input port of
-the block. The worst hold slack at the output ports of the block is -21.6 ps
-(WC) and -66.4 ps (BC), because before placement the launching flops have no
-clock-tree delay, while the minimum output delay carries the late insertion
-delay of the receiving flop (140 ps in the constraints of that run, 144 ps
-now). Output hold
-is therefore left to the layout, as is the negative hold at the inputs of the
-register-file macros (``wdata_in``, ``wen_in``) at the fast corner.
+the block. The worst hold slack at the output ports of the block is -24.2 ps
+(WC) and -69.8 ps (BC), at ``o_prdata``, because before placement the
+launching flops have no clock-tree delay, while the minimum output delay
+carries the late insertion delay of the receiving flop (144 ps). Output hold
+is therefore left to the layout, as is the negative hold at BC at the inputs
+of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
+``cuwb_seg_comb``, ``wen_in`` in ``cuwb_sfd``).
 
 .. list-table::
    :header-rows: 1
@@ -44,88 +44,88 @@ register-file macros (``wdata_in``, ``wen_in``) at the fast corner.
      - BC setup (ps)
      - BC hold (ps)
    * - cuwb_fe
-     - 64,608
-     - 10,025
-     - 4,961
-     - 583.1
+     - 65,127
+     - 10,100
+     - 5,052
+     - 549.8
      - 40.9
-     - 1,146.2
-     - -15.8
+     - 1,111.1
+     - **-15.8**
    * - cuwb_acq
-     - 467,773
-     - 64,304
-     - 74,874
-     - 390.4
+     - 467,024
+     - 64,408
+     - 74,869
+     - 400.1
      - 53.8
-     - 1,224.8
+     - 1,226.5
      - 16.7
    * - cuwb_sfd
-     - 47,768
-     - 8,773
-     - 6,553
-     - 615.7
+     - 61,935
+     - 10,309
+     - 6,732
+     - 584.9
      - 53.8
-     - 1,022.4
-     - -1.2
+     - 976.9
+     - **-1.2**
    * - cuwb_sts_feed
      - 5,512
      - 750
      - 864
-     - 897.7
+     - 846.1
      - 55.0
-     - 1,078.3
+     - 1,053.2
      - 17.2
    * - cuwb_sts_corr
-     - 210,202
-     - 26,106
+     - 206,656
+     - 25,692
      - 27,443
      - 1,008.2
      - 53.8
      - 1,407.4
      - 16.7
    * - cuwb_seg_comb
-     - 72,677
-     - 11,320
+     - 72,340
+     - 11,281
      - 8,851
-     - 603.4
+     - 624.3
      - 35.0
-     - 1,031.8
-     - -18.5
+     - 1,002.1
+     - **-18.5**
    * - cuwb_fp
-     - 210,384
-     - 24,526
-     - 13,173
-     - 716.8
+     - 213,313
+     - 25,049
+     - 13,707
+     - 668.9
      - 53.8
-     - 1,372.8
+     - 1,346.8
      - 16.7
    * - cuwb_csr
-     - 11,838
-     - 1,622
-     - 1,898
-     - 641.2
-     - 74.8
-     - 952.3
-     - 26.9
+     - 13,014
+     - 1,854
+     - 2,326
+     - 595.3
+     - 55.0
+     - 931.0
+     - 17.2
    * - cuwb_top
-     - 1,090,762
-     - 147,426
-     - 138,617
-     - 390.4
+     - 1,104,921
+     - 149,443
+     - 139,844
+     - 400.1
      - 35.0
-     - 952.3
-     - -18.5
+     - 931.0
+     - **-18.5**
 
-
-The whole block meets setup at both corners. Its worst path at WC runs
-inside the ``cuwb_acq`` correlator, from ``u_corr.lane_req`` to
-``u_corr.drain_r``. The paths between units are those launched by a flop or
-macro that enter a unit through one of its input pins (32,201 endpoints).
-For each receiving unit the table below gives the worst of them, and every
-one meets setup and hold at both corners. The worst setup path at WC runs
-from ``u_align.o_smp`` in ``cuwb_fe`` to ``u_nco.k_target_r`` in ``cuwb_acq``. The
-worst hold path at BC runs from the CIR page register of ``cuwb_csr``
-(``u_regs.cir_page_r``) to the read enable of the CIR RAM of ``cuwb_sfd``.
+The whole block meets setup at both corners. Its worst path at WC runs from
+the write position of the ``cuwb_acq`` controller (``u_ctl.o_wr_pos``) to a
+bank of the symbol fold (``u_fold``). The paths between units are those
+launched by a flop or macro that enter a unit through one of its input pins
+(32,955 endpoints). For each receiving unit the table below gives the worst
+of them, and every one meets setup and hold at both corners. The worst setup
+path at WC runs from ``u_align.o_smp`` in ``cuwb_fe`` to ``u_nco.cmd_inc_r``
+in ``cuwb_acq``. The worst hold path at BC runs from the CIR page register of
+``cuwb_csr`` (``u_regs.cir_page_r``) to the read enable of the CIR RAM of
+``cuwb_sfd``.
 
 .. list-table::
    :header-rows: 1
@@ -136,146 +136,49 @@ worst hold path at BC runs from the CIR page register of ``cuwb_csr``
      - BC setup (ps)
      - BC hold (ps)
    * - cuwb_fe
-     - 684.9
-     - 54.8
-     - 1,369.3
+     - 647.2
+     - 54.9
+     - 1,344.1
      - 17.1
    * - cuwb_acq
-     - 642.7
-     - 57.2
-     - 1,353.2
-     - 18.1
+     - 650.4
+     - 56.2
+     - 1,357.1
+     - 17.7
    * - cuwb_sfd
-     - 917.0
-     - 57.7
-     - 1,472.1
-     - 14.1
+     - 670.8
+     - 56.5
+     - 1,358.0
+     - 9.4
    * - cuwb_sts_feed
      - 969.5
-     - 96.4
+     - 97.0
      - 1,376.8
-     - 37.3
+     - 37.5
    * - cuwb_sts_corr
      - 1,008.2
      - 59.9
      - 1,407.4
      - 19.3
    * - cuwb_seg_comb
-     - 653.0
-     - 55.0
-     - 1,337.3
-     - 17.2
+     - 676.4
+     - 55.2
+     - 1,350.4
+     - 17.3
    * - cuwb_fp
-     - 952.4
+     - 930.5
      - 55.0
-     - 1,497.9
+     - 1,474.7
      - 17.2
    * - cuwb_csr
-     - 1,367.5
-     - 108.3
-     - 1,685.8
-     - 42.5
-
+     - 1,395.7
+     - 55.0
+     - 1,699.3
+     - 17.2
 
 A unit can also be synthesized alone (``make synth SYN_DESIGN=cuwb_<unit>``),
-flat and with its ports constrained like ports of the block. In these runs
-setup is the worst over register and output endpoints, and hold is given at
-register endpoints. Every unit shows about -22 ps (WC) and -66 ps (BC) of
-hold at its output ports, for the reason given above. These runs are of the
-previous revision. Of the RTL changes since, only the scale search of
-``cuwb_acq_qual`` reaches a netlist. ``cuwb_acq`` was also run before the unread
-strongest-lag list of its peak drain and an unused port were removed and its
-ratio checks were held in reset, which leaves its netlist unchanged because
-synthesis had already dropped that list.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Flops
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-   * - cuwb_fe
-     - 64,991
-     - 10,061
-     - 4,961
-     - 133.2
-     - 40.9
-     - 690.2
-     - -15.8
-   * - cuwb_acq
-     - 467,604
-     - 64,371
-     - 74,881
-     - 75.6
-     - 53.8
-     - 678.7
-     - 16.7
-   * - cuwb_sfd
-     - 47,973
-     - 8,786
-     - 6,553
-     - 242.1
-     - 53.8
-     - 761.3
-     - -1.5
-   * - cuwb_sts_feed
-     - 5,602
-     - 761
-     - 864
-     - 179.9
-     - 55.0
-     - 453.6
-     - 17.2
-   * - cuwb_sts_corr
-     - 206,550
-     - 25,707
-     - 27,443
-     - 757.8
-     - 53.8
-     - 1,015.7
-     - 16.7
-   * - cuwb_seg_comb
-     - 71,590
-     - 11,155
-     - 8,807
-     - 5.4
-     - 35.0
-     - 648.0
-     - -18.5
-   * - cuwb_fp
-     - 210,750
-     - 24,499
-     - 13,173
-     - 242.8
-     - 53.8
-     - 758.7
-     - 16.7
-   * - cuwb_csr
-     - 12,654
-     - 1,690
-     - 1,898
-     - 541.6
-     - 73.7
-     - 623.2
-     - 26.3
-   * - sum of the units
-     - 1,087,714
-     - 147,030
-     - 138,580
-     -
-     -
-     -
-     -
-
-
-Every unit meets setup at both corners when synthesized alone. The tightest
-are ``cuwb_seg_comb`` (5.4 ps, a term register of the combiner datapath) and
-``cuwb_acq`` (75.6 ps, a split product of the candidate ratio test).
+flat and with its ports constrained like ports of the block. No unit has been
+synthesized alone on this revision.
 
 Layout
 ------
@@ -304,3 +207,11 @@ path from one piece to another is timed only against the port delays of the
 constraints, and no layout contains one of these units whole. Only the five
 cells of ``cuwb_acq`` itself (the flop ``pass_qual_r`` and four gates) are in
 no piece of that unit.
+
+Gate-level simulation
+---------------------
+
+``make gls-reset`` and ``make gls-top`` simulate the netlist of ``make
+synth`` (section Gate-level simulation of the verification plan). Neither
+has run on the netlist of 8a97981, so this revision has no gate-level
+result.

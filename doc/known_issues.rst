@@ -261,36 +261,32 @@ search of ``cuwb_acq_peak`` compares 39-bit powers in one stage, and
 ``cuwb_fp`` compares nine kept block ends of 26 bits with the RMARKER in one
 stage at the SFD match.
 
-``make pnr-report`` fails, because 16 of the 26 rows of the block have no
+``make pnr-report`` fails, because 13 of the 26 rows of the block have no
 routed layout at this revision (section Layout runs of the architecture
 chapter names them). The detailed route of ``cuwb_sfd`` was stopped by the
 operating system at 14.3 GB, 20% into its first pass, when the machine ran
-out of memory. The ten routed rows meet every check.
+out of memory. The 13 routed rows meet every check.
 
 The layout pieces of ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` leave
 out the wires between pieces and the cells of each unit's own module, so no
 layout shows one of these units meeting timing whole. The whole-block
 synthesis times the paths between units and pieces only before placement.
 
-The synthesis figures of the implementation chapter come from a revision
-before the present SFD decision, the registered result inputs of
-``cuwb_csr``, the registered write port of the STS delay line and the shared
-angle CORDIC, so they have not been measured on the RTL of this revision.
+``make gls-reset`` and ``make gls-top`` have not run on the netlist of
+this revision. The run of ``make gls-top`` on it was stopped while Verilator
+built the units, to leave the memory to the layouts.
 
-``make gls-top`` runs one case, ``los_l31_d4_seg1`` with seed 1, and one
-fault has been planted at gate level: the D input of bit 3 of the first-path
-power register of ``cuwb_csr`` inverted in a copy of the netlist. That flop
-then toggles instead of holding. Every APB transfer takes two cycles, so the
-flop was read in the same phase in this case and in six other directed cases
-(run on the ``cuwb_csr`` unit netlist with the RTL of the other units), and
-none of them caught it. The testbench now reads the result block a second
-time after one idle cycle, and with the fault ``make gls-top`` fails on
-register 0x110.
+``make gls-top`` runs one case, ``los_l31_d4_seg1`` with seed 1. One fault
+has been planted at gate level, the D input of bit 3 of the first-path
+power register of ``cuwb_csr`` inverted in a copy of the netlist, so that
+the flop toggles instead of holding. Every APB transfer takes two cycles, so
+a single read of the result block meets such a flop in the same phase in
+every case, and seven directed cases that read it once did not catch the
+fault. The testbench reads the result block a second time after one idle
+cycle, and with the fault ``make gls-top`` fails on register 0x110.
 
-With ``GLS_UNITS=1`` the gate-level targets have not run on all eight unit
-netlists of this revision, because the synthesis of ``cuwb_acq`` alone was
-stopped to free memory for the layouts. Only the whole-block netlist has run
-through both targets.
+With ``GLS_UNITS=1`` the gate-level targets have not run on unit netlists
+of this revision, because no unit has been synthesized alone on it.
 
 Icarus gives a wrong ``$isunknown`` on a concatenation, so the gate-level
 testbenches test for X with a reduction XOR.
