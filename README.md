@@ -96,7 +96,8 @@ the RTL on every top-level case.
 | Coverage | lines 1,048 of 1,160 (90.34%), branches 1,365 of 1,382 (98.77%), 40 of 40 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Layout | `cuwb_fe_delay` and `cuwb_csr` clean against `syn/constraint.sdc`; `cuwb_fe_blank_dc` misses BC hold by 0.8 ps, `cuwb_fe_nbi_det` WC setup by 10.8 ps; six pieces not laid out under the present constraints, and earlier rows not re-timed (**miss**) | every row clean | `make pnr`, `make pnr-report` |
+| Synthesis | whole block at full size, 1,104,921 cells, setup met at WC (+400.1 ps) and BC (+931.0 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
+| Layout | 13 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr` and 11 pieces of `cuwb_fe` and `cuwb_acq`); 13 rows not laid out, `cuwb_sfd` stopped out of memory in detailed routing (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | 2,332 s on 8 cores of a clean clone with an empty HOME, with layouts and synthesis running on the same machine (lint and elab 71 s, test 1,132 s, coverage 173 s, formal 147 s, mutants 793 s); not timed on 2 cores or on an idle machine on this revision (**miss** under that load) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
@@ -139,13 +140,11 @@ gives the detail of each entry.
 - The 40-bit system time wrap has no top-level run (2^33 cycles), so it is proved on the unit only.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
-- `cuwb_fe_blank_dc` misses hold at an output port by 0.8 ps at BC after two runs, the second with a 10 ps hold margin that the flow reported as met after global routing.
-- `cuwb_fe_nbi_det`, laid out with the earlier constraints, misses setup by 10.8 ps at WC against `syn/constraint.sdc`.
-- `cuwb_seg_comb_cordic`, `cuwb_seg_comb_rel`, `cuwb_seg_comb_csa`, `cuwb_seg_comb_pp_piece`, `cuwb_fe_derot` and `cuwb_fe_nbi_cancel` have not been laid out under the present constraints, and `cuwb_sfd` and the `cuwb_acq` pieces not since their last RTL changes.
-- Layout rows from before the constraint fix were timed against the flow's own constraints, which lack the port latency, and their runs are gone.
+- 13 of the 26 layout rows have no routed layout on this revision (`cuwb_sfd`, `cuwb_sts_corr`, `cuwb_fp`, two `cuwb_fe` pieces, five `cuwb_seg_comb` pieces and three `cuwb_acq` pieces), because the runs did not fit the time, so `make pnr-report` fails.
+- The detailed route of `cuwb_sfd` was stopped by the operating system at 14.3 GB when the machine ran out of memory, its third attempt across revisions without a result.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
-- The synthesis figures come from an earlier revision, because synthesis was not run on this one.
+- `make gls-reset` and `make gls-top` have not run on this revision's netlist, because the run was stopped to leave the memory to the layouts.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
 - `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (an earlier revision took 4,222 s on 2 cores), and on 8 cores it took 39 minutes while layouts ran beside it, because the machine was shared with the layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
-- Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and three top-level cases fail.
+- Release 1.0 is not declared, because layout, gate level, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against a boosted STS, and three top-level cases fail.
