@@ -527,6 +527,28 @@ of this revision.
      - 0
      - 0
      - 1011432
+   * - ``cuwb_seg_comb_csa`` at COUNT 18 W 54 STAGES 2
+     - 3,736
+     - 701
+     - 0.46
+     - 1,025.2
+     - 24.1
+     - 1,147.6
+     - 12.1
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_seg_comb_pp_piece``
+     - 26,095
+     - 3,446
+     - 0.42
+     - 490.1
+     - 79.3
+     - 1,191.1
+     - 27.7
+     - 0
+     - 0
+     - 1011432
    * - ``cuwb_acq_dot`` at COUNT 2
      - 8,160
      - 1,081
@@ -535,6 +557,17 @@ of this revision.
      - 33.7
      - 1,028.6
      - 13.3
+     - 0
+     - 0
+     - 1011432
+   * - ``cuwb_acq_fold`` at BANKS 4 SYMBOL_MAX 16
+     - 8,426
+     - 1,183
+     - 0.42
+     - 179.0
+     - 34.1
+     - 750.0
+     - 14.7
      - 0
      - 0
      - 1011432
@@ -605,11 +638,10 @@ to 10 ps. Their rows above are second runs with the margin of 25 ps.
 ``cuwb_csr`` is laid out on the RTL that ends an APB access left open by a
 reset.
 
-``make pnr-report`` fails, because the other 13 rows have no routed layout
+``make pnr-report`` fails, because the other 10 rows have no routed layout
 at this revision: ``cuwb_sfd``, ``cuwb_sts_corr``, ``cuwb_fp``,
 ``cuwb_fe_nbi_det``, ``cuwb_fe_nbi_cancel``, ``cuwb_seg_comb_strong``,
-``cuwb_seg_comb_cordic``, ``cuwb_seg_comb_rel``, ``cuwb_seg_comb_csa``,
-``cuwb_seg_comb_pp_piece``, ``cuwb_acq_nco``, ``cuwb_acq_peak`` and
-``cuwb_acq_fold``. The detailed route of ``cuwb_sfd`` (1011432) was stopped
-by the operating system at 14.3 GB, 20% into its first pass, when the
-machine ran out of memory.
+``cuwb_seg_comb_cordic``, ``cuwb_seg_comb_rel``, ``cuwb_acq_nco`` and
+``cuwb_acq_peak``. The detailed route of ``cuwb_sfd`` (1011432, 62,030
+cells) was stopped by the operating system at 14.3 GB, 20% into its first
+pass, when the machine ran out of memory.

@@ -261,11 +261,11 @@ search of ``cuwb_acq_peak`` compares 39-bit powers in one stage, and
 ``cuwb_fp`` compares nine kept block ends of 26 bits with the RMARKER in one
 stage at the SFD match.
 
-``make pnr-report`` fails, because 13 of the 26 rows of the block have no
+``make pnr-report`` fails, because 10 of the 26 rows of the block have no
 routed layout at this revision (section Layout runs of the architecture
 chapter names them). The detailed route of ``cuwb_sfd`` was stopped by the
 operating system at 14.3 GB, 20% into its first pass, when the machine ran
-out of memory. The 13 routed rows meet every check.
+out of memory. The 16 routed rows meet every check.
 
 The layout pieces of ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` leave
 out the wires between pieces and the cells of each unit's own module, so no
