@@ -97,7 +97,7 @@ the RTL on every top-level case.
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Synthesis | whole block at full size, 1,104,921 cells, setup met at WC (+400.1 ps) and BC (+931.0 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
-| Layout | 13 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr` and 11 pieces of `cuwb_fe` and `cuwb_acq`); 13 rows not laid out, `cuwb_sfd` stopped out of memory in detailed routing (**miss**) | every row clean | `make pnr`, `make pnr-report` |
+| Layout | 16 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr` and 14 pieces of `cuwb_fe`, `cuwb_acq` and `cuwb_seg_comb`); 10 rows not laid out, `cuwb_sfd` stopped out of memory in detailed routing (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | 2,332 s on 8 cores of a clean clone with an empty HOME, with layouts and synthesis running on the same machine (lint and elab 71 s, test 1,132 s, coverage 173 s, formal 147 s, mutants 793 s); not timed on 2 cores or on an idle machine on this revision (**miss** under that load) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
@@ -140,7 +140,7 @@ gives the detail of each entry.
 - The 40-bit system time wrap has no top-level run (2^33 cycles), so it is proved on the unit only.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
-- 13 of the 26 layout rows have no routed layout on this revision (`cuwb_sfd`, `cuwb_sts_corr`, `cuwb_fp`, two `cuwb_fe` pieces, five `cuwb_seg_comb` pieces and three `cuwb_acq` pieces), because the runs did not fit the time, so `make pnr-report` fails.
+- 10 of the 26 layout rows have no routed layout on this revision (`cuwb_sfd`, `cuwb_sts_corr`, `cuwb_fp`, two `cuwb_fe` pieces, three `cuwb_seg_comb` pieces and two `cuwb_acq` pieces), because the runs did not fit the time, so `make pnr-report` fails.
 - The detailed route of `cuwb_sfd` was stopped by the operating system at 14.3 GB when the machine ran out of memory, its third attempt across revisions without a result.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-reset` and `make gls-top` have not run on this revision's netlist, because the run was stopped to leave the memory to the layouts.
