@@ -272,10 +272,6 @@ out the wires between pieces and the cells of each unit's own module, so no
 layout shows one of these units meeting timing whole. The whole-block
 synthesis times the paths between units and pieces only before placement.
 
-``make gls-reset`` and ``make gls-top`` have not run on the netlist of
-this revision. The run of ``make gls-top`` on it was stopped while Verilator
-built the units, to leave the memory to the layouts.
-
 ``make gls-top`` runs one case, ``los_l31_d4_seg1`` with seed 1. One fault
 has been planted at gate level, the D input of bit 3 of the first-path
 power register of ``cuwb_csr`` inverted in a copy of the netlist, so that
