@@ -97,6 +97,7 @@ the RTL on every top-level case.
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Synthesis | whole block at full size, 1,104,921 cells, setup met at WC (+400.1 ps) and BC (+931.0 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
+| Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of this revision's RTL | pass | `make gls-reset`, `make gls-top` |
 | Layout | 16 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr` and 14 pieces of `cuwb_fe`, `cuwb_acq` and `cuwb_seg_comb`); 10 rows not laid out, `cuwb_sfd` stopped out of memory in detailed routing (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | 2,332 s on 8 cores of a clean clone with an empty HOME, with layouts and synthesis running on the same machine (lint and elab 71 s, test 1,132 s, coverage 173 s, formal 147 s, mutants 793 s); not timed on 2 cores or on an idle machine on this revision (**miss** under that load) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
@@ -143,8 +144,7 @@ gives the detail of each entry.
 - 10 of the 26 layout rows have no routed layout on this revision (`cuwb_sfd`, `cuwb_sts_corr`, `cuwb_fp`, two `cuwb_fe` pieces, three `cuwb_seg_comb` pieces and two `cuwb_acq` pieces), because the runs did not fit the time, so `make pnr-report` fails.
 - The detailed route of `cuwb_sfd` was stopped by the operating system at 14.3 GB when the machine ran out of memory, its third attempt across revisions without a result.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
-- `make gls-reset` and `make gls-top` have not run on this revision's netlist, because the run was stopped to leave the memory to the layouts.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
 - `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (an earlier revision took 4,222 s on 2 cores), and on 8 cores it took 39 minutes while layouts ran beside it, because the machine was shared with the layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
-- Release 1.0 is not declared, because layout, gate level, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against a boosted STS, and three top-level cases fail.
+- Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against a boosted STS, and three top-level cases fail.
