@@ -288,7 +288,6 @@ Icarus gives a wrong ``$isunknown`` on a concatenation, so the gate-level
 testbenches test for X with a reduction XOR.
 
 Release 1.0 is not declared. ``make pnr`` does not pass for every unit and
-piece, use case 1
-misses its target at 0 ppm by one packet and at 40 ppm, use case 2 misses at
-40 ppm and against a sender with a boosted STS, the carrier tracking
-redesign is not built, and three top-level cases fail.
+piece, use case 1 misses its target at 0 ppm by one packet and at 40 ppm,
+use case 2 misses at 40 ppm and against a sender with a boosted STS, the
+carrier tracking redesign is not built, and three top-level cases fail.
