@@ -425,12 +425,13 @@ output loses about 11 ps of hold at BC between the repair and the check.
 
 ``make pnr`` records the revision that a row starts from, marked dirty when
 ``rtl/`` or ``syn/`` differed from it, and the blob of every RTL file that
-the row reads and of ``syn/constraint.sdc``. ``make pnr-report`` fails a row
+the row reads, of ``syn/constraint.sdc``, of the flow settings
+``syn/config.mk`` and of the hold-repair script ``syn/hold_buffers.tcl``. ``make pnr-report`` fails a row
 that has no routed layout, a row whose files differ from the checked-out
 ones (stale), a row whose check was not timed against
 ``syn/constraint.sdc``, and a row with a negative slack, an unrouted net or
-a DRC violation. A change of ``syn/config.mk`` or of the layout scripts
-alone leaves a row current.
+a DRC violation. A change of the stock flow's own scripts leaves a row
+current.
 
 The rows below are printed by ``make pnr-report``, each laid out on the
 revision in its last column, whose RTL of the row and constraints are those

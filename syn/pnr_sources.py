@@ -6,8 +6,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-# the constraints time every row as much as its RTL does
-LAYOUT_FILES = ["syn/constraint.sdc"]
+# the constraints, the flow settings and the scripts that the flow runs shape
+# every row as much as its RTL does
+LAYOUT_FILES = ["syn/constraint.sdc", "syn/config.mk", "syn/hold_buffers.tcl"]
 WORD = re.compile(r"\b((?:cuwb|fakeregfile)_\w+)\b")
 
 

@@ -142,7 +142,6 @@ gives the detail of each entry.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
 - 10 of the 26 layout rows have no routed layout on this revision (`cuwb_sfd`, `cuwb_sts_corr`, `cuwb_fp`, two `cuwb_fe` pieces, three `cuwb_seg_comb` pieces and two `cuwb_acq` pieces), because the runs did not fit the time, so `make pnr-report` fails.
-- The stale check of `make pnr-report` follows only the RTL files that a row's modules name and the constraints, so a change of `syn/config.mk`, an include or a file list leaves a row current; rows of the 10 ps and the 25 ps hold margin stand side by side.
 - The detailed route of `cuwb_sfd` was stopped by the operating system at 14.3 GB when the machine ran out of memory, its third attempt across revisions without a result.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
