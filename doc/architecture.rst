@@ -176,9 +176,11 @@ raised against it later. The fixes are part of the design:
   because its STS has no preamble level per pulse to be checked against.
 * The consistency test scales both CIRs to one pulse from the configuration
   and the pass count alone (``8 * Wc * n`` for the preamble, the STS pulse
-  count for the STS), so it needs no reference from the STS samples. A
-  sender that sends its STS pulses far stronger than its copy of the preamble
-  is therefore not caught (design review 53).
+  count for the STS). A sender that sends its STS pulses far stronger than
+  its copy of the preamble passes that test (design review 53), so
+  ``cuwb_sts_corr`` also sums the energy of the samples of taps 0 to 15, and
+  ``cuwb_fp`` requires the STS power of the first path to be eight times the
+  energy of its tap, which only correlated signal reaches.
 
 ``doc/design_review.rst`` lists every finding with its test.
 

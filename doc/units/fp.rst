@@ -65,6 +65,10 @@ Ports
      - in
      - 1 bit
      - the STS pass carries the non-coherent sum (``o_res.noncoh`` of ``cuwb_seg_comb``), read with the first STS tap
+   * - ``i_sts_energy``
+     - in
+     - ``sts_energy_t``
+     - pulse energy ``E[0..15]`` of taps 0 to 15 (``o_energy`` of ``cuwb_sts_corr``), final before the first STS tap
    * - ``o_pre_fp``
      - out
      - ``pre_fp_t``
@@ -382,15 +386,43 @@ Consistency
       Lsts = LG(w) - 2*LC(S * Np)              for the coherent sum (i_noncoh low)
       Lsts = LG(w) - 2*LC(Np) - LC(S)          for the non-coherent sum
 
+   The coherence of the first path compares its STS power with the energy
+   that the same samples carry without correlation. ``Ef`` is element
+   ``fp_tap mod 16`` of ``i_sts_energy``, the energy of tap ``fp_tap mod
+   16``; for taps from 16 on it covers the same pulses moved by
+   ``floor(fp_tap / 16)`` pulse periods, which changes a sum of at least 512
+   pulses by at most 15 of them. ``COH_MIN`` is 192, a fixed constant.
+
    All terms are signed. ``inconsistent`` is set when any of these holds:
 
    * ``no_fp`` is set;
    * ``pre_none`` is set;
    * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``;
-   * ``Lsts + 2*CONS_PRE < Lpre``.
+   * ``Lsts + 2*CONS_PRE < Lpre``;
+   * ``LG(fp_pow) < LG(pack(Ef)) + COH_MIN``.
 
-   ``i_noncoh`` is taken with the first tap of the STS pass.
+   ``i_noncoh`` is taken with the first tap of the STS pass, and
+   ``i_sts_energy`` with the first tap or later.
+
+   Why the coherence test holds. For a path of amplitude ``a`` per sample at
+   a tap whose other signal and noise have power ``v`` per sample, with
+   ``n`` pulses summed coherently, the tap power is about ``n^2 * a^2 + n *
+   v`` and the energy ``n * (a^2 + v)``, so their ratio is about one plus the
+   SNR of the tap after correlation. Energy whose polarities are independent
+   of the key unit's words, at any power, and noise give a tap power that is
+   exponentially distributed with the energy as its mean (a sum of
+   exponentials for the non-coherent sum, with the same mean and a shorter
+   tail). ``COH_MIN`` is three octaves of ``LG``: such a tap passes with a
+   probability of ``exp(-8)``, 0.03%, while a first path at 15 dB SNR in
+   the coherent sum has a ratio of about 32 and passes unless its noise takes
+   away more than half its amplitude. With the non-coherent sum the ratio of
+   a genuine path is about one plus its SNR in one segment. The phase of
+   each later segment is estimated from the strongest taps of the same CIR,
+   so where those taps are residue the coherent sum of ``S`` segments can be
+   aligned at the tested tap, and its power is then larger than the
+   exponential law says, by up to ``S`` times in the worst case; the
+   accuracy runs measure this with four segments.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
@@ -401,17 +433,18 @@ Consistency
      ``CONS_TAPS`` taps ahead of it, that either carries no copy of the
      preamble or carries one at the same power per pulse as its STS pulses;
    * a packet whose STS does not match the key unit's polarities, sent at the
-     same power per pulse as its preamble.
+     same power per pulse as its preamble;
 
-   Two cases are outside that scope. A sender that makes its STS pulses much
-   stronger per pulse than its copy of the preamble can bring one tooth of
-   its residue, which repeats every 16 taps, to the level that the preamble
-   copy predicts at ``WIN_PRE`` while the earlier teeth stay under the
-   threshold. Early energy without a copy of the preamble that arrives within
-   ``CONS_TAPS`` taps of the true path leaves a residue that looks like a
-   weak genuine path, and it can move the first path ahead by up to
-   ``CONS_TAPS`` taps when its residue lies between the threshold and
-   ``256/CONS_POW`` times the power at ``WIN_PRE``.
+   * a sender that sends its STS pulses, uncorrelated with the key unit's
+     polarities, much stronger per pulse than its copy of the preamble, so
+     that one tooth of their residue, which repeats every 16 taps, reaches
+     the level that the preamble copy predicts at ``WIN_PRE``.
+
+   The coherence test rejects such energy wherever the first path is found,
+   so early energy without a copy of the preamble that arrives within
+   ``CONS_TAPS`` taps of the true path is rejected in the same way when its
+   residue becomes the first path. No population of the accuracy runs
+   measures that case.
 
    The rule assumes that the transmitter sends preamble and STS pulses at the
    same amplitude. For a peer that sends its preamble ``r`` dB above its STS

@@ -65,6 +65,10 @@ Ports
      - in
      - ``bank_rel_t``
      - releases a handed bank
+   * - ``o_energy``
+     - out
+     - ``sts_energy_t``
+     - pulse energy of taps 0 to 15 over the packet, final from the hand-off of the last segment
    * - ``o_idle``
      - out
      - 1 bit
@@ -151,6 +155,38 @@ A segment has at most 131,072 / 8 = 16,384 pulses and every sample lies
 within ±511, so ``|C_g[k]| <= 16,384 * 511 = 8,372,224 < 2^23``. The 24-bit
 accumulators therefore cannot overflow. An assertion checks every add, and
 another checks the sample range.
+
+Pulse energy
+------------
+
+Beside the correlation, the unit sums the energy of the samples that the
+correlation uses for the first 16 taps, over every segment of the packet.
+For ``r`` from 0 to 15,
+
+.. code-block:: text
+
+   E[r] = sum over segments g, over placed pulses p of g, of
+          x[W'_p + r].re^2 + x[W'_p + r].im^2
+
+with ``x`` and ``W'_p`` as in the sum above, so a sample whose chip does not
+appear counts as zero exactly as it does there, and the same pulses are
+placed. ``E[r]`` is the energy that pulse-aligned but uncorrelated signal
+leaves in the power of tap ``r``: for samples whose polarities are independent
+of the key unit's words, ``|C_g[r]|^2`` has the expectation of the part of
+``E[r]`` that segment ``g`` contributes.
+
+``E[r]`` is unsigned, 35 bits wide (``STS_E_W`` in ``cuwb_sts_corr_pkg``): four
+segments of at most 16,384 pulses give at most
+``65,536 * 2 * 511^2 = 34,225,520,000 < 2^35``. ``o_energy`` holds ``E[r]``
+in element ``r``. All 16 are cleared at ``arm`` and ``abort`` and are zero
+after reset. ``o_energy`` is final from the cycle of ``o_bank.ready`` with
+``last_seg`` set and holds until the next ``arm`` or ``abort``. Between
+``arm`` and that cycle it holds partial sums. An assertion checks the adds
+for overflow.
+
+In hardware the energy follows lanes ``(0, 0)`` and ``(1, 0)``, which own taps
+0 to 15: every sample that such a lane adds to entry ``i`` is also squared
+and added to ``E[2*i + s]``.
 
 Bank hand-off
 -------------

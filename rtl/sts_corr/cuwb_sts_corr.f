@@ -1,2 +1,3 @@
+rtl/sts_corr/cuwb_sts_corr_pkg.sv
 rtl/sts_corr/cuwb_sts_corr_lane.sv
 rtl/sts_corr/cuwb_sts_corr.sv
