@@ -551,12 +551,12 @@ given in the chapter of the unit that uses it.
 the preamble first path in position or power, when the STS shows less power
 per pulse at the preamble first path than the preamble does there, or when
 the STS power of the first path is less than eight times the energy that the
-same samples carry without correlation (first-path chapter, Consistency).
-With the reset values it is set, or ``NO_FP`` is, in at least 99% of packets
-whose early energy is uncorrelated with the key unit's polarities, at any
-power and with or without a copy of the preamble, and of packets whose STS
-does not match those polarities, at any power of their STS pulses. The
-Consistency section of the first-path chapter states the scope.
+samples of its pulse phase carry without correlation (first-path chapter,
+Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
+99% of packets whose early energy is uncorrelated with the key unit's
+polarities, at any power, and of packets whose STS does not match those
+polarities, at any power of their STS pulses. The Consistency section of the
+first-path chapter states the scope and the populations that measure it.
 
 CIR readout window
 ------------------

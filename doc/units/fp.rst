@@ -387,11 +387,13 @@ Consistency
       Lsts = LG(w) - 2*LC(Np) - LC(S)          for the non-coherent sum
 
    The coherence of the first path compares its STS power with the energy
-   that the same samples carry without correlation. ``Ef`` is element
-   ``fp_tap mod 16`` of ``i_sts_energy``, the energy of tap ``fp_tap mod
-   16``; for taps from 16 on it covers the same pulses moved by
-   ``floor(fp_tap / 16)`` pulse periods, which changes a sum of at least 512
-   pulses by at most 15 of them. ``COH_MIN`` is 192, a fixed constant.
+   that the samples of the same pulse phase carry without correlation.
+   ``Ef`` is element ``j mod 16`` of ``i_sts_energy``, with ``j`` the
+   first-path tap of the search, whose power is ``fp_pow``. For ``j`` from 16
+   on, ``E[j mod 16]`` covers the pulses of each segment moved by
+   ``floor(j / 16)`` pulse periods, which changes a sum of at least 1,024
+   pulses per segment by at most 15 of them. ``COH_MIN`` is 192, a fixed
+   constant.
 
    All terms are signed. ``inconsistent`` is set when any of these holds:
 
@@ -410,19 +412,27 @@ Consistency
    ``n`` pulses summed coherently, the tap power is about ``n^2 * a^2 + n *
    v`` and the energy ``n * (a^2 + v)``, so their ratio is about one plus the
    SNR of the tap after correlation. Energy whose polarities are independent
-   of the key unit's words, at any power, and noise give a tap power that is
-   exponentially distributed with the energy as its mean (a sum of
-   exponentials for the non-coherent sum, with the same mean and a shorter
-   tail). ``COH_MIN`` is three octaves of ``LG``: such a tap passes with a
-   probability of ``exp(-8)``, 0.03%, while a first path at 15 dB SNR in
-   the coherent sum has a ratio of about 32 and passes unless its noise takes
-   away more than half its amplitude. With the non-coherent sum the ratio of
-   a genuine path is about one plus its SNR in one segment. The phase of
-   each later segment is estimated from the strongest taps of the same CIR,
-   so where those taps are residue the coherent sum of ``S`` segments can be
-   aligned at the tested tap, and its power is then larger than the
-   exponential law says, by up to ``S`` times in the worst case; the
-   accuracy runs measure this with four segments.
+   of the key unit's words, at any power, gives a tap power with the energy
+   as its mean. For noise that power is exponentially distributed. For a
+   single path of fixed phase it is the square of one Gaussian component,
+   which exceeds eight times its mean with a probability of
+   ``erfc(2)``, 0.47%, per tested tap. ``COH_MIN`` is three octaves of
+   ``LG``. A first path at 15 dB SNR in the coherent sum has a ratio of about
+   32 and passes unless its noise takes away more than half its amplitude.
+   With the non-coherent sum the ratio of a genuine path is about one plus
+   its SNR in one segment, and at that SNR the threshold usually loses the
+   path first. The phase of each later segment is estimated from the
+   strongest taps of the same CIR, so where those taps are residue the
+   coherent sum of ``S`` segments can be aligned at the tested tap and its
+   power is then larger than the single-segment law says.
+
+   ``E`` covers the samples that the first 16 taps correlate. Taps from 16 on
+   also correlate up to 240 samples after the last pulse of a segment, which
+   ``E`` does not see. Energy placed only there would have to exceed the
+   noise per sample by ``8 * S * Np`` (39 dB at 1,024 pulses) to pass, more
+   than the 8-bit ADC holds at the AGC target. A tone that the notch leaves
+   more than about 17 dB above the signal per sample raises ``E`` more than
+   the noise floor of the CIR, and then flags genuine packets.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
@@ -434,15 +444,15 @@ Consistency
      preamble or carries one at the same power per pulse as its STS pulses;
    * a packet whose STS does not match the key unit's polarities, sent at the
      same power per pulse as its preamble;
-
    * a sender that sends its STS pulses, uncorrelated with the key unit's
      polarities, much stronger per pulse than its copy of the preamble, so
      that one tooth of their residue, which repeats every 16 taps, reaches
-     the level that the preamble copy predicts at ``WIN_PRE``.
+     the level that the preamble copy predicts at ``WIN_PRE``, with one
+     segment or with four.
 
-   The coherence test rejects such energy wherever the first path is found,
-   so early energy without a copy of the preamble that arrives within
-   ``CONS_TAPS`` taps of the true path is rejected in the same way when its
+   The coherence test applies wherever the first path is found, so early
+   energy without a copy of the preamble that arrives within ``CONS_TAPS``
+   taps of the true path passes only with the probability above when its
    residue becomes the first path. No population of the accuracy runs
    measures that case.
 
