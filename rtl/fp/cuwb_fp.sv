@@ -1,25 +1,27 @@
 module cuwb_fp
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
 #(
     parameter int SPAN = NTAP,
     parameter int BINS = 64
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
+    input  logic        i_clk,
+    input  logic        i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // event structs are shared, and only some of their fields are used here
-    input  ctrl_t     i_ctrl,
-    input  cfg_t      i_cfg,
-    input  cir_t      i_pre_cir,
-    input  cir_t      i_sts_cir,
-    input  acq_evt_t  i_acq_evt,
-    input  sfd_evt_t  i_sfd_evt,
-    input  feed_evt_t i_feed_evt,
-    input  fe_evt_t   i_fe_evt,
+    input  ctrl_t       i_ctrl,
+    input  cfg_t        i_cfg,
+    input  cir_t        i_pre_cir,
+    input  cir_t        i_sts_cir,
+    input  acq_evt_t    i_acq_evt,
+    input  sfd_evt_t    i_sfd_evt,
+    input  feed_evt_t   i_feed_evt,
+    input  fe_evt_t     i_fe_evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      i_noncoh,
-    output pre_fp_t   o_pre_fp,
-    output fp_res_t   o_res
+    input  logic        i_noncoh,
+    input  sts_energy_t i_sts_energy,
+    output pre_fp_t     o_pre_fp,
+    output fp_res_t     o_res
 );
 
   localparam int CODE_W = 16;
@@ -307,30 +309,31 @@ module cuwb_fp
       .SPAN(SPAN),
       .BINS(BINS)
   ) u_eval (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (flush),
-      .i_clear    (i_ctrl.arm),
-      .i_cfg      (i_cfg),
-      .i_start    (pass_end_r),
-      .i_sts      (pass_sts_r),
-      .i_span     (span_r),
-      .i_span_len (pass_sts_r ? SPAN_W'(SPAN) : span_len_r),
-      .i_span_base(pass_sts_r ? '0 : span_base_r),
-      .i_cum      (cum_r),
-      .i_peak     (peak_r),
-      .i_peak_idx (peak_idx_r),
-      .i_cons     (cons_r),
-      .i_ts_base  (ts_base_r),
-      .i_frac_term(frac_term_r),
-      .i_pre_none (pre_none),
-      .i_short    (level_short),
-      .o_busy     (eval_busy),
-      .o_pre_valid(eval_pre_valid),
-      .o_pre_found(eval_pre_found),
-      .o_pre_tap  (eval_pre_tap),
-      .o_pre_pow  (eval_pre_pow),
-      .o_res      (eval_res)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (flush),
+      .i_clear     (i_ctrl.arm),
+      .i_cfg       (i_cfg),
+      .i_start     (pass_end_r),
+      .i_sts       (pass_sts_r),
+      .i_span      (span_r),
+      .i_span_len  (pass_sts_r ? SPAN_W'(SPAN) : span_len_r),
+      .i_span_base (pass_sts_r ? '0 : span_base_r),
+      .i_cum       (cum_r),
+      .i_peak      (peak_r),
+      .i_peak_idx  (peak_idx_r),
+      .i_cons      (cons_r),
+      .i_ts_base   (ts_base_r),
+      .i_frac_term (frac_term_r),
+      .i_pre_none  (pre_none),
+      .i_short     (level_short),
+      .i_sts_energy(i_sts_energy),
+      .o_busy      (eval_busy),
+      .o_pre_valid (eval_pre_valid),
+      .o_pre_found (eval_pre_found),
+      .o_pre_tap   (eval_pre_tap),
+      .o_pre_pow   (eval_pre_pow),
+      .o_res       (eval_res)
   );
 
   // block end of a preamble pass, 8*N*(k-1) + p after k block starts

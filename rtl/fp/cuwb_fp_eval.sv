@@ -1,5 +1,6 @@
 module cuwb_fp_eval
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
 #(
     localparam int CODE_W = 16,
     localparam int MANT_W = 10,
@@ -35,6 +36,7 @@ module cuwb_fp_eval
     input  logic signed [SUBTAP_W+1:0]             i_frac_term,
     input  logic                                   i_pre_none,
     input  logic                                   i_short,
+    input  sts_energy_t                            i_sts_energy,
     output logic                                   o_busy,
     output logic                                   o_pre_valid,
     output logic                                   o_pre_found,
@@ -82,6 +84,7 @@ module cuwb_fp_eval
 
   localparam int QUALITY_SCALE = 771;
   localparam int HALF_TAP = 32;
+  localparam int COH_SEL_W = $clog2(STS_E_TAPS);
 
   state_e                                 state_r;
   state_e                                 state_nxt;
@@ -161,6 +164,8 @@ module cuwb_fp_eval
   logic signed [   LG_W+11:0]             quality_round;
   logic        [        15:0]             quality_r;
   logic        [  CODE_W-1:0]             cons_thr_r;
+  logic                                   coh_valid;
+  logic                                   coh_incoherent;
   fp_res_t                                res_r;
 
   // shared units
@@ -447,6 +452,19 @@ module cuwb_fp_eval
       .o_log2(lg_noise)
   );
 
+  // first-path power against the energy of its tap
+  cuwb_fp_coh u_coh (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_valid     (state_r == ST_CONS),
+      .i_energy    (i_sts_energy),
+      .i_tap       (pos_r[SUBTAP_W+COH_SEL_W-1:SUBTAP_W]),
+      .i_lg_fp     (lg_fp),
+      .o_valid     (coh_valid),
+      .o_incoherent(coh_incoherent)
+  );
+
   // shared scale unit
   always_comb begin
     scale_valid  = 1'b0;
@@ -566,7 +584,7 @@ module cuwb_fp_eval
     end else if (state_r == ST_FINISH) begin
       res_r.no_fp        <= no_fp;
       res_r.inconsistent <= no_fp || i_pre_none || cons_mag_r > {i_cfg.cons_taps, 6'd0} ||
-                            i_cons < cons_thr_r || i_short;
+                            i_cons < cons_thr_r || i_short || coh_incoherent;
       res_r.ts_rel       <= no_fp ? '0 : {(TS_W - SUBTAP_W)'(ts_whole_r), ts_frac_r[SUBTAP_W-1:0]};
       res_r.fp_tap       <= no_fp ? '0 : pos_r[POS_W-1:SUBTAP_W];
       res_r.fp_frac      <= no_fp ? '0 : pos_r[SUBTAP_W-1:0];
@@ -619,6 +637,9 @@ module cuwb_fp_eval
       state_r == ST_FRAC_DIV && !no_fp && !clamp_r
       |-> !den_r[LG_W+1] && (LG_W + 1)'(mag_r) <= den_r[LG_W:0];
   endproperty
+  property p_coh_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) state_r == ST_FINISH |-> coh_valid;
+  endproperty
   property p_noise_in_bin;
     @(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_NOISE_DIV |-> bin_rank_r < bin_cnt_r || bin_cnt_r == '0;
@@ -631,6 +652,8 @@ module cuwb_fp_eval
   assert property (p_den_in_range);
   a_noise_in_bin :
   assert property (p_noise_in_bin);
+  a_coh_ready :
+  assert property (p_coh_ready);
 `endif
 
 endmodule
