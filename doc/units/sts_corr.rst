@@ -186,7 +186,13 @@ for overflow.
 
 In hardware the energy follows lanes ``(0, 0)`` and ``(1, 0)``, which own taps
 0 to 15: every sample that such a lane adds to entry ``i`` is also squared
-and added to ``E[2*i + s]``.
+and added to ``E[2*i + s]``. A sample that the lane adds at chip ``c`` is
+included in ``o_energy`` from the sixth cycle after the cycle in which
+``i_smp`` carries chip ``c``. The last entry of lane 0 comes at least 120
+chips before the hand-off of its pulse, so the sum is complete well before
+``o_bank.ready``. Samples that these lanes add after the hand-off of the last
+segment are not included, so ``o_energy`` holds even when a pulse is placed
+after the last one.
 
 Bank hand-off
 -------------

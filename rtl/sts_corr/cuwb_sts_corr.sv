@@ -1,23 +1,25 @@
 module cuwb_sts_corr
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
 #(
     parameter int LANES = STS_LANES
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
+    input  logic        i_clk,
+    input  logic        i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // flush, most of the configuration, the high chip bits and the first mark are not needed
-    input  ctrl_t     i_ctrl,
-    input  cfg_t      i_cfg,
-    input  smp_t      i_smp,
-    input  pulse_t    i_pulse,
-    output bank_t     o_bank,
+    input  ctrl_t       i_ctrl,
+    input  cfg_t        i_cfg,
+    input  smp_t        i_smp,
+    input  pulse_t      i_pulse,
+    output bank_t       o_bank,
     // reads have no side effect, so the enable is not needed
-    input  bank_rd_t  i_bank_rd,
+    input  bank_rd_t    i_bank_rd,
     // verilator lint_on UNUSEDSIGNAL
-    output acc_cplx_t o_bank_rd_data,
-    input  bank_rel_t i_bank_rel,
-    output logic      o_idle
+    output acc_cplx_t   o_bank_rd_data,
+    input  bank_rel_t   i_bank_rel,
+    output sts_energy_t o_energy,
+    output logic        o_idle
 );
 
   localparam int SLOTS = LANES / 2;
@@ -99,6 +101,7 @@ module cuwb_sts_corr
 
   acc_cplx_t lane_acc[LANES][2][ENTRIES];
   logic lane_written[LANES][2][ENTRIES];
+  logic [LANES-1:0] lane_en;
   logic [LANES-1:0] lane_wr_en;
   logic [LANES-1:0] lane_wr_bank;
 
@@ -202,7 +205,7 @@ module cuwb_sts_corr
       pending_r <= pending_nxt;
       if (open_slot) begin
         ring_out_r <= ring_r[SLOTS-1];
-        ring_r[0] <= slot_in;
+        ring_r[0]  <= slot_in;
         for (int slot = 1; slot < SLOTS; slot++) begin
           ring_r[slot] <= ring_r[slot-1];
         end
@@ -270,16 +273,18 @@ module cuwb_sts_corr
     logic [ENTRY_W-1:0] lane_entry;
 
     assign lane_valid = (SIDE == 0) ? even_slot[SLOT].valid : ring_r[SLOT].valid;
-    assign lane_bank  = (SIDE == 0) ? even_slot[SLOT].seg[0] : ring_r[SLOT].seg[0];
-    assign lane_pol   = (SIDE == 0) ? even_slot[SLOT].pol : ring_r[SLOT].pol;
+    assign lane_bank = (SIDE == 0) ? even_slot[SLOT].seg[0] : ring_r[SLOT].seg[0];
+    assign lane_pol = (SIDE == 0) ? even_slot[SLOT].pol : ring_r[SLOT].pol;
     assign lane_entry = (SIDE == 0) ? even_entry_r : entry_r;
+
+    assign lane_en[lane] = lane_en_r && lane_valid;
 
     cuwb_sts_corr_lane u_lane (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_clear  (clear),
         .i_release(release_bank),
-        .i_en     (lane_en_r && lane_valid),
+        .i_en     (lane_en[lane]),
         .i_bank   (lane_bank),
         .i_pol    (lane_pol),
         .i_entry  (lane_entry),
@@ -290,6 +295,18 @@ module cuwb_sts_corr
         .o_wr_bank(lane_wr_bank[lane])
     );
   end
+
+  // energy of taps 0 to 15, from the first slot of both sides
+  cuwb_sts_corr_energy u_energy (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_last_ready(ready_r.valid && ready_r.last_seg),
+      .i_en        ({lane_en[SLOTS], lane_en[0]}),
+      .i_entry     ('{even_entry_r, entry_r}),
+      .i_smp       (pair_r),
+      .o_energy    (o_energy)
+  );
 
   // Hand-off, timed after the last lane write. A late hand-off waits one more
   // cycle for the even-lane write of the skipped chip.
@@ -343,14 +360,14 @@ module cuwb_sts_corr
     end
   end
 
-  assign o_bank.ready    = ready_r.valid;
-  assign o_bank.bank     = ready_r.bank;
-  assign o_bank.seg      = ready_r.seg;
+  assign o_bank.ready = ready_r.valid;
+  assign o_bank.bank = ready_r.bank;
+  assign o_bank.seg = ready_r.seg;
   assign o_bank.last_seg = ready_r.last_seg;
-  assign o_idle          = !armed_r;
+  assign o_idle = !armed_r;
 
   // bank read, lane and bank first, then the entry
-  assign rd_lane         = {i_bank_rd.bank, i_bank_rd.tap[0], i_bank_rd.tap[ENTRY_W+SLOT_W:ENTRY_W+1]};
+  assign rd_lane = {i_bank_rd.bank, i_bank_rd.tap[0], i_bank_rd.tap[ENTRY_W+SLOT_W:ENTRY_W+1]};
 
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin

@@ -1,5 +1,6 @@
 module cuwb_top
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
 (
   input  logic                    i_clk,
   input  logic                    i_rst_n,
@@ -57,6 +58,7 @@ module cuwb_top
   acc_cplx_t  bank_rd_data;
   bank_rel_t  bank_rel;
   logic       corr_idle;
+  sts_energy_t sts_energy;
   comb_res_t  comb_res;
   fp_res_t    fp_res;
   cir_rd_t    cir_rd;
@@ -144,6 +146,7 @@ module cuwb_top
     .i_bank_rd    (bank_rd),
     .o_bank_rd_data(bank_rd_data),
     .i_bank_rel   (bank_rel),
+    .o_energy     (sts_energy),
     .o_idle       (corr_idle)
   );
 
@@ -174,6 +177,7 @@ module cuwb_top
     .i_feed_evt(feed_evt),
     .i_fe_evt  (fe_evt),
     .i_noncoh  (comb_res.noncoh),
+    .i_sts_energy(sts_energy),
     .o_pre_fp  (pre_fp),
     .o_res     (fp_res)
   );
