@@ -32,6 +32,7 @@ struct UnitState {
   uint32_t fp_pre_pow = 0;
   int fp_pre_n = 0;
   bool fp_noncoh = false;
+  StsEnergy fp_energy{};
   FirstPath fp_stepped;
   int64_t fp_cycle = 0;
 };
@@ -372,6 +373,11 @@ int cuwb_model_corr_ready(int field) {
   return field == 0 ? r.bank : (field == 1 ? r.seg : r.last_seg);
 }
 
+unsigned long long cuwb_model_corr_energy(int tap) {
+  if (tap < 0 || tap >= STS_E_TAPS) return 0;
+  return unit().corr.energy[tap];
+}
+
 void cuwb_model_fp_start(int sts) {
   UnitState& u = unit();
   u.fp.arm(u.regs.config());
@@ -393,6 +399,10 @@ void cuwb_model_fp_reference(int pre_none, int pre_pow, int pre_n, int noncoh) {
   u.fp_noncoh = noncoh != 0;
 }
 
+void cuwb_model_fp_energy(int tap, unsigned long long energy) {
+  if (tap >= 0 && tap < STS_E_TAPS) unit().fp_energy[tap] = energy;
+}
+
 void cuwb_model_fp_tap(int addr, unsigned long long pow) { unit().fp.tap(addr, pow); }
 
 void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker) {
@@ -400,6 +410,7 @@ void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum
   u.fp_eval = u.fp.evaluate();
   if (!u.fp_sts) return;
   u.fp.reference(pre_fp, u.fp_pre_none, u.fp_pre_pow, u.fp_pre_n, u.fp_noncoh);
+  u.fp.sts_energy = u.fp_energy;
   u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), slip, frac_sum, unsigned(frac_rmarker));
 }
 
@@ -439,6 +450,10 @@ long long cuwb_model_fp_result(int field) {
       return e.peak_index;
     case CUWB_FP_PRE_TAP:
       return e.no_fp ? -1 : e.span_base + e.fp_index;
+    case CUWB_FP_INCOHERENT:
+      return r.incoherent;
+    case CUWB_FP_ENERGY:
+      return (long long)r.energy;
     default:
       return 0;
   }
@@ -470,7 +485,7 @@ void cuwb_model_fp_cycle(int abort, int valid, int first, int last, int sts, int
   sfd_evt.timeout = timeout != 0;
   sfd_evt.rmarker = uint32_t(rmarker);
   u.fp_stepped.cycle(u.fp_cycle, sts ? none : beat, sts ? beat : none, acq_evt, sfd_evt, uint32_t(win_base), slip,
-                     frac_sum, unsigned(frac_rmarker), noncoh != 0, abort != 0);
+                     frac_sum, unsigned(frac_rmarker), noncoh != 0, u.fp_energy, abort != 0);
   ++u.fp_cycle;
 }
 
@@ -520,6 +535,10 @@ long long cuwb_model_fp_out(int field) {
       return r.short_sts;
     case CUWB_FP_OUT_OTHER:
       return r.cons_other;
+    case CUWB_FP_OUT_INCOHERENT:
+      return r.incoherent;
+    case CUWB_FP_OUT_ENERGY:
+      return (long long)r.energy;
     default:
       return 0;
   }

@@ -74,6 +74,8 @@ int cuwb_model_corr_bank(int bank, int tap, int field);
 void cuwb_model_corr_release(int bank);
 // Segment and bank of the last ready, field 0 bank, 1 segment, 2 last_seg.
 int cuwb_model_corr_ready(int field);
+// Pulse energy E[tap] of the packet so far, final once the last segment has been handed.
+unsigned long long cuwb_model_corr_energy(int tap);
 
 // cuwb_fp: one pass of taps, then the evaluation
 void cuwb_model_fp_start(int sts);
@@ -87,6 +89,9 @@ long long cuwb_model_fp_result(int field);
 // Preamble reference of the next STS evaluation: pre_none, the power code and pass count of F, and the combining
 // mode. cuwb_model_fp_start clears it.
 void cuwb_model_fp_reference(int pre_none, int pre_pow, int pre_n, int noncoh);
+// Pulse energy E[tap] for the next STS evaluation, of the pass calls and of the stepped unit alike. It is kept
+// until set again, and the stepped unit takes it with the last tap of the STS pass.
+void cuwb_model_fp_energy(int tap, unsigned long long energy);
 // One cycle of the whole unit after cuwb_model_fp_arm, the arm cycle being the first call, with the inputs of that
 // cycle (sts selects the input of the beat). It steps a unit of its own, apart from the pass calls above.
 void cuwb_model_fp_arm(void);
@@ -138,7 +143,9 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_SCALAR_NOTCH_PAIR 14
 #define CUWB_SCALAR_NOTCH_FREQ 15
 #define CUWB_SCALAR_PRE_LOSSES 16
-#define CUWB_SCALAR_COUNT 17
+#define CUWB_SCALAR_CONS_CAUSES 17  // of INCONSISTENT with a result: bit 0 position, window power, NO_FP or
+                                    // PRE_NONE, bit 1 power per pulse, bit 2 coherence
+#define CUWB_SCALAR_COUNT 18
 
 // acq result fields
 #define CUWB_ACQ_PEAK_LAG 0
@@ -187,6 +194,8 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_FP_THR 9
 #define CUWB_FP_PEAK_INDEX 10
 #define CUWB_FP_PRE_TAP 11
+#define CUWB_FP_INCOHERENT 12
+#define CUWB_FP_ENERGY 13
 
 // fp cycle outputs and result
 #define CUWB_FP_OUT_PRE_VALID 0
@@ -209,5 +218,7 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_FP_OUT_LEVEL_STS 17
 #define CUWB_FP_OUT_SHORT 18
 #define CUWB_FP_OUT_OTHER 19
+#define CUWB_FP_OUT_INCOHERENT 20
+#define CUWB_FP_OUT_ENERGY 21
 
 #endif

@@ -34,6 +34,13 @@ constexpr int TS_W = 40;
 constexpr int BLANK_W = 18;
 constexpr int STS_DELAY = 320;
 
+// from cuwb_sts_corr_pkg
+constexpr int STS_E_TAPS = 16;
+constexpr int STS_E_W = 35;
+
+// coherence limit of the first path, three octaves of LG
+constexpr int COH_MIN = 192;
+
 // event bits
 enum Event : uint32_t {
   EV_DONE = 1u << 0,

@@ -58,6 +58,7 @@ void FirstPath::arm(const Config& config) {
   frozen_pow = 0;
   frozen_count = 0;
   noncoh = false;
+  sts_energy.fill(0);
   freeze_cycle = -1;
   pre_results.clear();
   pre_ends.clear();
@@ -249,8 +250,12 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, 
                              : window_log - 2 * log_count(segments * pulses));
   res.short_sts = res.level_sts + 2 * int64_t(cfg_.cons_pre) < res.level_pre;
 
+  // coherence, the first-path power against the energy of its tap
+  res.energy = sts_energy[(pos / 64) % STS_E_TAPS];
+  res.incoherent = log_code(fp_code) < log_code(pack_power(res.energy)) + COH_MIN;
+
   res.cons_other = eval.no_fp || res.pre_none || far || uint32_t(eval.window_code) < floor_code;
-  res.inconsistent = res.cons_other || res.short_sts;
+  res.inconsistent = res.cons_other || res.short_sts || res.incoherent;
 
   if (eval.no_fp) return res;
   res.fp_tap = int(pos / 64);
@@ -267,7 +272,7 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, 
 
 void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt,
                       const SfdEvt& sfd_evt, uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker,
-                      bool noncoh_sum, bool abort) {
+                      bool noncoh_sum, const StsEnergy& energy, bool abort) {
   if (abort) {
     receiving_ = false;
     kept_.clear();
@@ -325,6 +330,7 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
         }
       } else {
         last_sts_eval = eval;
+        sts_energy = energy;
         result_ = sts_result(eval, win_base, slip_, frac_sum, frac_rmarker);
         done_cycle_ = t + 58;
       }

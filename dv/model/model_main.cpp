@@ -115,6 +115,11 @@ void print_trace(const Model& m, bool full) {
               e.peak_index, e.thr, e.run_start, e.fp_index, e.pos, e.window_code, e.noise_taps);
   std::printf("levels per pulse: preamble %d sts %d (noncoh %d), sts short %d, other causes %d\n", f.level_pre,
               f.level_sts, f.noncoh, f.short_sts, f.cons_other);
+  std::printf("pulse energy of the first-path tap %llu, incoherent %d\n", (unsigned long long)f.energy,
+              f.incoherent);
+  std::printf("pulse energy");
+  for (uint64_t energy : m.corr.energy) std::printf(" %llu", (unsigned long long)energy);
+  std::printf("\n");
 }
 
 void print_cir(const Model& m) {
@@ -244,10 +249,14 @@ int check_units(const Model& m) {
     }
   }
   verdict(corr_ok && segment == m.comb.segments.size(), "sts_corr banks");
+  bool energy_ok = true;
+  for (int r = 0; r < STS_E_TAPS; ++r) energy_ok &= cuwb_model_corr_energy(r) == m.corr.energy[r];
+  verdict(energy_ok, "sts_corr pulse energy");
 
   // first path on the final cir
   cuwb_model_fp_start(1);
   cuwb_model_fp_reference(m.result.pre_none, int(m.fp.frozen_pow), m.fp.frozen_count, m.result.noncoh);
+  for (int r = 0; r < STS_E_TAPS; ++r) cuwb_model_fp_energy(r, cuwb_model_corr_energy(r));
   for (int k = 0; k < NTAP; ++k) {
     const Cplx& a = m.comb.coh[k];
     unsigned long long power = m.result.noncoh ? m.comb.noncoh[k] : (unsigned long long)(a.re * a.re + a.im * a.im);

@@ -6,6 +6,7 @@ void StsCorr::arm(const Config& config, const ChipRecord* record) {
   cfg_ = config;
   record_ = record;
   for (auto& bank : banks) bank.assign(NTAP, Cplx());
+  energy.fill(0);
   placed.clear();
   discarded = 0;
   grid_set_ = false;
@@ -30,6 +31,10 @@ void StsCorr::close_window(int64_t t, const SlotPulse& pulse) {
     bank[k].im += sign * x.im;
     check_signed(bank[k].re, ACC_W, "sts accumulator");
     check_signed(bank[k].im, ACC_W, "sts accumulator");
+    if (k < STS_E_TAPS) {
+      energy[k] += uint64_t(x.re * x.re + x.im * x.im);
+      check_unsigned(energy[k], STS_E_W, "sts pulse energy");
+    }
   }
   if (pulse.last) {
     // the s1 ahead of a skipped last chip reaches the even taps one cycle late

@@ -427,7 +427,9 @@ struct FpResult {
   int level_pre = 0;
   int level_sts = 0;
   bool short_sts = false;
+  bool incoherent = false;
   bool cons_other = false;
+  uint64_t energy = 0;
   int pos = 0;
   int64_t frac_term = 0;
   int span_first = 0;
@@ -453,11 +455,14 @@ struct FpEval {
 uint32_t pack_power(unsigned __int128 power);
 unsigned __int128 lin_power(uint32_t code);
 
+using StsEnergy = std::array<uint64_t, STS_E_TAPS>;
+
 class FirstPath {
  public:
   void arm(const Config& config);
   void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt, const SfdEvt& sfd_evt,
-             uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool noncoh, bool abort);
+             uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool noncoh,
+             const StsEnergy& energy, bool abort);
   PreFp pre_fp(int64_t t) const;
   bool done(int64_t t) const { return done_cycle_ == t; }
   const FpResult& result() const { return result_; }
@@ -486,6 +491,7 @@ class FirstPath {
   uint32_t frozen_pow = 0;
   int frozen_count = 0;
   bool noncoh = false;
+  StsEnergy sts_energy{};
   int64_t freeze_cycle = -1;
   std::vector<std::pair<int64_t, int>> pre_results;
   std::vector<int64_t> pre_ends;
@@ -610,6 +616,7 @@ class StsCorr {
   void add_pulse(const Smp& smp, const Pulse& pulse);
 
   std::array<std::vector<Cplx>, 2> banks{std::vector<Cplx>(NTAP), std::vector<Cplx>(NTAP)};
+  StsEnergy energy{};
   std::vector<std::pair<int64_t, uint32_t>> placed;
   int discarded = 0;
 
