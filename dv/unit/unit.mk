@@ -8,7 +8,8 @@ UNIT_SEED_fp ?= 31
 
 UNIT_RTL_acq := -f rtl/acq/acq.f
 UNIT_RTL_sts_corr := -f rtl/sts_corr/cuwb_sts_corr.f
-UNIT_RTL_fp := -f rtl/fp/fp.f
+# the energy port of cuwb_fp takes its type from the correlator package
+UNIT_RTL_fp := rtl/sts_corr/cuwb_sts_corr_pkg.sv -f rtl/fp/fp.f
 UNIT_COMMON := rtl/pkg/cuwb_pkg.sv rtl/common/cuwb_ram_1r1w.sv rtl/common/cuwb_ram_sp.sv rtl/common/cuwb_regfile_1r1w.sv \
   rtl/common/cuwb_angle_cordic.sv
 UNIT_PKG := dv/common/cuwb_dv_pkg.sv dv/unit/common/cuwb_unit_pkg.sv
@@ -56,7 +57,8 @@ endif
 $(call UNIT_BIN,$(1)): $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/* $(UNIT_ROOT)/dv/unit/common/*) $(wildcard $(UNIT_ROOT)/rtl/$(1)/*) \
     $(addprefix $(UNIT_ROOT)/,$(UNIT_COMMON) $(UNIT_PKG) $(call UNIT_BIND,$(1))) $(UNIT_MODEL_LIB)
 	@mkdir -p $(UNIT_BUILD)/$(1)/obj
-	@rm -f $(UNIT_BUILD)/$(1)/build-id
+	@# Verilator's own make does not relink for a changed model library.
+	@rm -f $(UNIT_BUILD)/$(1)/build-id $$@
 	cd $(UNIT_ROOT) && verilator $(UNIT_VFLAGS) $(UNIT_BUILD_FLAGS) --top-module tb_$(1) -Mdir $(UNIT_BUILD)/$(1)/obj -o Vtb_$(1) \
 	  $(UNIT_COMMON) $(UNIT_RTL_$(1)) $(UNIT_PKG) $(call UNIT_BIND,$(1)) $(sort $(wildcard $(UNIT_ROOT)/dv/unit/$(1)/*.sv)) $(UNIT_MODEL_LIB) \
 	  > $(UNIT_BUILD)/$(1)/build.log 2>&1 \

@@ -6,6 +6,7 @@ interface fp_if (
   input logic clk
 );
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
 
   logic      rst_n;
   ctrl_t     ctrl;
@@ -17,12 +18,14 @@ interface fp_if (
   feed_evt_t feed_evt;
   fe_evt_t   fe_evt;
   logic      noncoh;
+  sts_energy_t sts_energy;
   pre_fp_t   pre_fp;
   fp_res_t   res;
 endinterface
 
 package tb_fp_pkg;
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
   import cuwb_unit_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
@@ -38,6 +41,7 @@ package tb_fp_pkg;
       input int timeout, input int rmarker, input int slip, input int win_base, input int unsigned frac_sum,
       input int frac_rmarker, input int noncoh);
   import "DPI-C" function longint cuwb_model_fp_out(input int field);
+  import "DPI-C" function void cuwb_model_fp_energy(input int tap, input longint unsigned energy);
 
   localparam int REG_PRE_CFG = 'h040;
   localparam int REG_PRE_CODE0 = 'h080;
@@ -79,6 +83,19 @@ package tb_fp_pkg;
   localparam int OUT_LEVEL_STS = 17;
   localparam int OUT_SHORT = 18;
   localparam int OUT_OTHER = 19;
+  localparam int OUT_INCOHERENT = 20;
+  localparam int OUT_ENERGY = 21;
+
+  localparam int COH_MIN = 192;
+  localparam longint unsigned ENERGY_MAX = (64'd1 << STS_E_W) - 1;
+
+  // how the energy of the first-path tap is drawn against lin(fp_pow) / 8
+  localparam int COH_ANY = -2;
+  localparam int COH_CLEAR = -1;
+  localparam int COH_FAR_CLEAR = 0;
+  localparam int COH_FAR_SET = 1;
+  localparam int COH_EDGE_CLEAR = 2;
+  localparam int COH_EDGE_SET = 3;
 
   // fixed latencies after the last tap of a pass
   localparam int PRE_DONE = 36;
@@ -86,6 +103,40 @@ package tb_fp_pkg;
   localparam int STS_DONE = 58;
 
   localparam longint unsigned POW_MAX = (64'd1 << POW_W) - 1;
+
+  typedef longint unsigned energy_t[STS_E_TAPS];
+
+  // LG of pack(x)
+  function automatic int log_code(longint unsigned x);
+    int top = 0;
+    int exponent = 0;
+    int mantissa = int'(x);
+    int index;
+    if (x >= 1024) begin
+      while ((x >> (top + 1)) != 0) top++;
+      exponent = top - 9;
+      mantissa = int'(x >> (top - 10)) - 1024;
+    end
+    index = mantissa >> 4;
+    return 64 * exponent + int'($floor(64.0 * $ln(1.0 + (2.0 * index + 1.0) / 128.0) / $ln(2.0) + 0.5));
+  endfunction
+
+  function automatic longint unsigned lin_code(int code);
+    int exponent = code >> 10;
+    longint unsigned mantissa = longint'(code & 1023);
+    return exponent == 0 ? mantissa : (1024 + mantissa) << (exponent - 1);
+  endfunction
+
+  // spread over the octaves of the width
+  function automatic longint unsigned any_energy(rng random);
+    longint unsigned value = {random.next(), random.next()} & ENERGY_MAX;
+    return value >> random.range(0, STS_E_W - 1);
+  endfunction
+
+  // the sixth condition of the consistency flag
+  function automatic bit incoherent(int fp_pow, longint unsigned energy);
+    return log_code(lin_code(fp_pow)) < log_code(energy) + COH_MIN;
+  endfunction
 
   // configuration of one packet, kept as register fields
   class fp_config;
@@ -250,6 +301,11 @@ package tb_fp_pkg;
     bit abort[$];
     int reset_at = -1;
 
+    // i_sts_energy, held around the STS pass and random elsewhere
+    energy_t energy;
+    int energy_from = -1;
+    int energy_until = -1;
+
     function void idle(int cycles);
       repeat (cycles) begin
         beat_t none = '{default: 0};
@@ -334,6 +390,7 @@ package tb_fp_pkg;
     scoreboard sb;
     rng random;
     rng extra;
+    rng junk;
     fp_config cfg;
 
     // combining mode of the STS pass, random in every other cycle
@@ -342,6 +399,14 @@ package tb_fp_pkg;
     // results whose flag the STS power per pulse decided, set and clear
     int level_short;
     int level_kept;
+
+    // results whose flag the coherence test decided, set and clear, and
+    // those decided by one LG step
+    energy_t sts_energy;
+    int coh_set;
+    int coh_clear;
+    int coh_edge_set;
+    int coh_edge_clear;
 
     // feed values held through the packet
     int unsigned win_base;
@@ -390,6 +455,7 @@ package tb_fp_pkg;
       vif.feed_evt = '0;
       vif.fe_evt = '0;
       vif.noncoh = 1'b0;
+      vif.sts_energy = '0;
     endfunction
 
     function void clear_expected();
@@ -430,6 +496,8 @@ package tb_fp_pkg;
       longint formula;
       bit short_sts = cuwb_model_fp_out(OUT_SHORT) != 0;
       bit other = cuwb_model_fp_out(OUT_OTHER) != 0;
+      bit coh = cuwb_model_fp_out(OUT_INCOHERENT) != 0;
+      longint unsigned ef = longint'(cuwb_model_fp_out(OUT_ENERGY));
       r.no_fp = cuwb_model_fp_out(OUT_NO_FP) != 0;
       r.inconsistent = cuwb_model_fp_out(OUT_INCONSISTENT) != 0;
       r.pre_none = cuwb_model_fp_out(OUT_PRE_NONE) != 0;
@@ -441,8 +509,24 @@ package tb_fp_pkg;
       r.quality = int'(cuwb_model_fp_out(OUT_QUALITY));
       r.pre_fp = int'(cuwb_model_fp_out(OUT_PRE_FP));
       r.ts_rel = cuwb_model_fp_out(OUT_TS_REL);
-      if (!other && short_sts) level_short++;
-      if (!other && !short_sts) level_kept++;
+      if (!other && short_sts && !coh) level_short++;
+      if (!other && !short_sts && !coh) level_kept++;
+
+      // the coherence test again, on the element this testbench drove
+      if (!r.no_fp) begin
+        longint unsigned driven = sts_energy[r.fp_tap % STS_E_TAPS];
+        bit rule = incoherent(r.fp_pow, driven);
+        int margin = log_code(driven) + COH_MIN - log_code(lin_code(r.fp_pow));
+        sb.check(ef == driven && coh == rule,
+                 $sformatf("model Ef %0d incoherent %0d, testbench E[%0d] %0d incoherent %0d", ef, coh,
+                           r.fp_tap % STS_E_TAPS, driven, rule));
+        if (!other && !short_sts) begin
+          if (rule) coh_set++;
+          else coh_clear++;
+          if (margin == 1) coh_edge_set++;
+          if (margin == 0) coh_edge_clear++;
+        end
+      end
 
       // the freeze as this testbench follows it, as a check on the model
       sb.check(r.pre_fp == (frozen ? frozen_tap : 0) && r.pre_none == (frozen && !frozen_found),
@@ -477,11 +561,13 @@ package tb_fp_pkg;
       int last = plan.now() + STS_DONE + 20;
       bit skip_check;
       plan.idle(STS_DONE + 21);
+      sts_energy = plan.energy;
       for (int t = 0; t <= last; t++) begin
         beat_t b = plan.beat[t];
         cir_t cir = '0;
         ctrl_t ctrl = '0;
         bit noncoh_in;
+        sts_energy_t energy_in;
         int lag_in;
         int rmarker_in;
         int slip_in;
@@ -527,6 +613,13 @@ package tb_fp_pkg;
         vif.fe_evt = '0;
         vif.fe_evt.slip = SLIP_W'(slip_in);
         vif.noncoh = noncoh_in;
+        foreach (energy_in[r]) begin
+          longint unsigned value = t >= plan.energy_from && t <= plan.energy_until ? plan.energy[r] :
+              any_energy(junk);
+          energy_in[r] = STS_E_W'(value);
+          cuwb_model_fp_energy(r, value);
+        end
+        vif.sts_energy = energy_in;
         vif.feed_evt = '0;
         vif.feed_evt.win_base = SIDX_W'(win_base);
         vif.feed_evt.frac_sum = frac_sum;
@@ -669,6 +762,7 @@ endpackage
 
 module tb_fp;
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
   import cuwb_unit_pkg::*;
   import tb_fp_pkg::*;
 
@@ -688,6 +782,7 @@ module tb_fp;
     .i_feed_evt(bus.feed_evt),
     .i_fe_evt  (bus.fe_evt),
     .i_noncoh  (bus.noncoh),
+    .i_sts_energy(bus.sts_energy),
     .o_pre_fp  (bus.pre_fp),
     .o_res     (bus.res)
   );
@@ -739,10 +834,82 @@ module tb_fp;
     void'(plan.pass(random, shape, order, 1'b0, random.range(0, 30)));
   endfunction
 
-  function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent);
+  function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent, int coh_mode = COH_ANY);
     int order[$];
+    int first = plan.now();
+    int last;
     order_ascending(NTAP, order);
-    return plan.pass(random, shape, order, 1'b1, gap_percent);
+    last = plan.pass(random, shape, order, 1'b1, gap_percent);
+    while (!plan.beat[first].valid) first++;
+    draw_energy(plan, shape, coh_mode);
+    plan.energy_from = first - random.range(1, 8);
+    if (plan.energy_from < 1) plan.energy_from = 1;
+    plan.energy_until = last + STS_DONE + 2;
+    return last;
+  endfunction
+
+  // Energies for the STS pass of a shape. The first-path tap takes its
+  // element from the mode, near lin(fp_pow) / 8 (one LG step either side of
+  // the limit) or far from it, and the other elements fall on the other side
+  // of the limit or anywhere.
+  function automatic void draw_energy(fp_schedule plan, cir_shape shape, int mode);
+    int fp_pow;
+    int fp_tap;
+    int target;
+    longint unsigned clear_max;
+    longint unsigned low;
+    longint unsigned high;
+    bit can_clear;
+    bit can_set;
+
+    // first path of the shape, which the freeze does not change
+    cuwb_model_fp_start(1);
+    foreach (shape.pow[k]) cuwb_model_fp_tap(k, shape.pow[k]);
+    cuwb_model_fp_eval(0, 0);
+    fp_pow = int'(cuwb_model_fp_result(FP_POW));
+    fp_tap = int'(cuwb_model_fp_result(FP_TAP));
+    target = fp_tap % STS_E_TAPS;
+
+    // largest energy that keeps the test passed
+    can_clear = !incoherent(fp_pow, 0);
+    low = 0;
+    high = ENERGY_MAX;
+    while (can_clear && low < high) begin
+      longint unsigned middle = low + (high - low + 1) / 2;
+      if (incoherent(fp_pow, middle)) high = middle - 1;
+      else low = middle;
+    end
+    clear_max = low;
+    can_set = !can_clear || clear_max < ENERGY_MAX;
+
+    if (mode == COH_ANY) mode = random.range(COH_FAR_CLEAR, COH_EDGE_SET);
+    if (mode == COH_CLEAR) mode = random.chance(50) ? COH_FAR_CLEAR : COH_EDGE_CLEAR;
+    if (!can_set && (mode == COH_FAR_SET || mode == COH_EDGE_SET)) mode = COH_EDGE_CLEAR;
+    if (!can_clear && (mode == COH_FAR_CLEAR || mode == COH_EDGE_CLEAR)) mode = COH_EDGE_SET;
+    foreach (plan.energy[r]) begin
+      longint unsigned value = any_energy(random);
+      bit set = mode == COH_FAR_SET || mode == COH_EDGE_SET;
+      bit near = mode == COH_EDGE_CLEAR || mode == COH_EDGE_SET;
+      if (r != target && random.chance(50)) begin
+        set = !set;
+        near = random.chance(30);
+      end else if (r != target) begin
+        plan.energy[r] = value;
+        continue;
+      end
+      if (set && !can_set || !set && !can_clear) begin
+        plan.energy[r] = value;
+      end else if (set) begin
+        int shift = near ? 0 : random.range(1, 8);
+        plan.energy[r] = clear_max + 1;
+        while (shift > 0 && plan.energy[r] <= ENERGY_MAX >> 1) begin
+          plan.energy[r] = plan.energy[r] << 1;
+          shift--;
+        end
+      end else begin
+        plan.energy[r] = near ? clear_max : random.chance(10) ? 0 : clear_max >> random.range(1, 12);
+      end
+    end
   endfunction
 
   task automatic start(string name, int unsigned seed, fp_config cfg);
@@ -750,6 +917,7 @@ module tb_fp;
     random = new(seed);
     env.random = random;
     env.extra = new(seed ^ 32'h3C3C_A5A5);
+    env.junk = new(seed ^ 32'h5A5A_0F0F);
     env.noncoh = env.extra.chance(50);
     env.cfg = cfg;
     cfg.draw_code(env.extra);
@@ -961,10 +1129,13 @@ module tb_fp;
 
   // One path in every preamble pass and one STS path at WIN_PRE, their powers
   // set so that the STS power per pulse falls short of the preamble's by
-  // CONS_PRE plus a drawn margin of up to the given octaves. The other
-  // conditions of the flag hold, so the margin decides it. Some packets time
-  // out after one or two passes first, which restarts the pass count.
-  task automatic level_case(string name, int unsigned seed, real margin_max);
+  // CONS_PRE plus a drawn margin of up to the given octaves around the shift.
+  // The position and window conditions hold, so the margin decides the flag,
+  // or the coherence test when the shift keeps the level well clear. Some
+  // packets time out after one or two passes first, which restarts the pass
+  // count.
+  task automatic level_case(string name, int unsigned seed, real margin_max, real margin_shift = 0.0,
+                            int coh_mode = COH_CLEAR);
     fp_schedule plan = new();
     fp_config cfg = new();
     cir_shape shape;
@@ -992,6 +1163,13 @@ module tb_fp;
     cfg.run_len = 1;
     cfg.win_pre = random.range(1, 180);
     cfg.cons_taps = random.chance(50) ? 8 : random.range(1, 255);
+
+    // The energy can only exceed lin(fp_pow) / 8 for a first path below
+    // about 2^38, so a coherence case keeps the STS short and its power low.
+    if (coh_mode != COH_CLEAR) begin
+      cfg.seg_count = 1;
+      cfg.seg_len = 16;
+    end
     start(name, seed, cfg);
     passes = random.range(1, 4);
 
@@ -1000,10 +1178,11 @@ module tb_fp;
     segments = real'(cfg.seg_count);
     pulses = 64.0 * cfg.seg_len;
     ratio = 2.0 * $ln(8.0 * weight * passes) / $ln(2.0) + cfg.cons_pre / 32.0 +
-            (random.uniform() * 2.0 - 1.0) * margin_max;
+            (random.uniform() * 2.0 - 1.0) * margin_max + margin_shift;
     ratio -= env.noncoh ? (2.0 * $ln(pulses) + $ln(segments)) / $ln(2.0) : 2.0 * $ln(segments * pulses) / $ln(2.0);
-    low = ratio > 0.0 ? 12.0 : 12.0 - ratio;
+    low = ratio > 0.0 ? 20.0 : 20.0 - ratio;
     high = ratio > 0.0 ? 50.0 - ratio : 50.0;
+    if (coh_mode != COH_CLEAR && high > 34.0) high = 34.0;
     sts_log = low > high ? (low + high) / 2.0 : low + random.uniform() * (high - low);
     sts_pow = 2.0 ** sts_log;
     pre_pow = 2.0 ** (sts_log + ratio);
@@ -1044,7 +1223,7 @@ module tb_fp;
     shape = new(NTAP);
     shape.noise(random, sts_mean);
     shape.path(random, cfg.win_pre, sts_pow);
-    void'(add_sts_pass(plan, shape, random.range(0, 20)));
+    void'(add_sts_pass(plan, shape, random.range(0, 20), coh_mode));
     env.run(plan);
     sb.check(cuwb_model_fp_out(OUT_PRE_N) == passes && cuwb_model_fp_out(OUT_PRE_NONE) == 0,
              $sformatf("model pass count %0d, passes since the confirmation %0d", cuwb_model_fp_out(OUT_PRE_N),
@@ -1137,21 +1316,6 @@ module tb_fp;
                        expected_tap));
     finish(name);
   endtask
-
-  // log2 code of a tap power
-  function automatic int log_code(longint unsigned x);
-    int top = 0;
-    int exponent = 0;
-    int mantissa = int'(x);
-    int index;
-    if (x >= 1024) begin
-      while ((x >> (top + 1)) != 0) top++;
-      exponent = top - 9;
-      mantissa = int'(x >> (top - 10)) - 1024;
-    end
-    index = mantissa >> 4;
-    return 64 * exponent + int'($floor(64.0 * $ln(1.0 + (2.0 * index + 1.0) / 128.0) / $ln(2.0) + 0.5));
-  endfunction
 
   // position in 1/64 tap of a first path on edge tap 0 or 255
   function automatic int edge_position(cir_shape shape, int tap, int curvature, output bit clamped, output int offset);
@@ -1273,6 +1437,10 @@ module tb_fp;
     for (int k = 0; k < 24; k++) level_case($sformatf("level_%0d", k), seed + 50 + k, 2.0);
     for (int k = 0; k < 12; k++) level_case($sformatf("level_limit_%0d", k), seed + 75 + k, 0.1);
 
+    // the level well clear, so that the coherence test decides, far and by one step
+    for (int k = 0; k < 24; k++)
+      level_case($sformatf("coherence_%0d", k), seed + 200 + k, 1.0, -3.0, COH_FAR_CLEAR + k % 4);
+
     // random configurations and CIRs
     for (int k = 0; k < 30; k++) begin
       cfg = new();
@@ -1288,6 +1456,12 @@ module tb_fp;
                        env.level_kept));
     $display("level_coverage     flag decided by the STS power per pulse: set in %0d results, clear in %0d",
              env.level_short, env.level_kept);
+    sb.begin_test("coherence_coverage");
+    sb.check(env.coh_set > 0 && env.coh_clear > 0 && env.coh_edge_set > 0 && env.coh_edge_clear > 0,
+             $sformatf("flag decided by the coherence test: set in %0d results, %0d by one step, clear in %0d, %0d by one step",
+                       env.coh_set, env.coh_edge_set, env.coh_clear, env.coh_edge_clear));
+    $display("coherence_coverage flag decided by the coherence test: set in %0d results, %0d by one step, clear in %0d, %0d by one step",
+             env.coh_set, env.coh_edge_set, env.coh_clear, env.coh_edge_clear);
     sb.end_run("fp unit test");
   end
 

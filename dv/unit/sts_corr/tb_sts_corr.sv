@@ -6,6 +6,7 @@ interface sts_corr_if (
   input logic clk
 );
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
 
   logic      rst_n;
   ctrl_t     ctrl;
@@ -16,11 +17,13 @@ interface sts_corr_if (
   bank_rd_t  bank_rd;
   acc_cplx_t bank_rd_data;
   bank_rel_t bank_rel;
+  sts_energy_t energy;
   logic      idle;
 endinterface
 
 package tb_sts_corr_pkg;
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
   import cuwb_unit_pkg::*;
 
   import "DPI-C" function void cuwb_model_cfg_reset();
@@ -32,14 +35,25 @@ package tb_sts_corr_pkg;
   import "DPI-C" function int cuwb_model_corr_bank(input int bank, input int tap, input int field);
   import "DPI-C" function void cuwb_model_corr_release(input int bank);
   import "DPI-C" function int cuwb_model_corr_ready(input int field);
+  import "DPI-C" function longint unsigned cuwb_model_corr_energy(input int tap);
 
   localparam int REG_STS_CFG = 'h054;
-  localparam int SEG_CHIPS = 8192;
-  localparam int SEG_PULSES = SEG_CHIPS / PULSE_SPACING;
+
+  typedef longint unsigned energy_t[STS_E_TAPS];
+
+  // states of o_energy, cleared after arm, abort and reset, partial sums up
+  // to the hand-off of the last segment, then final
+  typedef enum int {
+    ENERGY_CLEARED,
+    ENERGY_ARMED,
+    ENERGY_PARTIAL,
+    ENERGY_FINAL
+  } energy_state_e;
 
   // packet geometry, stream irregularities and the cycle of an abort or reset
   class corr_packet;
     int unsigned seg_count = 1;
+    int unsigned seg_units = 16;
     int unsigned gap;
     int unsigned win_base;
     int unsigned start_chip;
@@ -68,9 +82,17 @@ package tb_sts_corr_pkg;
       return 8 * gap;
     endfunction
 
+    function int unsigned seg_chips();
+      return SEG_UNIT * seg_units;
+    endfunction
+
+    function int unsigned seg_pulses();
+      return seg_chips() / PULSE_SPACING;
+    endfunction
+
     // start chip b of pulse n of segment g, so that W' = 2*b - odd
     function int unsigned window_chip(int unsigned g, int unsigned n);
-      int unsigned w = win_base + 2 * (g * (SEG_CHIPS + gap_chips()) + 8 * n);
+      int unsigned w = win_base + 2 * (g * (seg_chips() + gap_chips()) + 8 * n);
       return (w + 1) / 2;
     endfunction
   endclass
@@ -121,6 +143,19 @@ package tb_sts_corr_pkg;
     int banks_handed;
     int taps_nonzero;
 
+    // pulse energy
+    energy_state_e energy_state;
+    energy_t energy_final;
+    energy_t energy_seen;
+    int unsigned window_starts[$];
+    int chip_cycle[int unsigned];
+    int stream_inserts;
+    int stream_drops;
+    int energy_finals;
+    int energy_odd_inserts;
+    int energy_even_inserts;
+    int energy_drops;
+
     function new(virtual sts_corr_if vif, scoreboard sb, int unsigned seed);
       this.vif = vif;
       this.sb = sb;
@@ -141,7 +176,7 @@ package tb_sts_corr_pkg;
       cfg.code_len = 7'd127;
       cfg.spread = 5'd4;
       cfg.seg_count_m1 = SEG_W'(pkt.seg_count - 1);
-      cfg.seg_len = SEG_LEN_W'(SEG_CHIPS / SEG_UNIT);
+      cfg.seg_len = SEG_LEN_W'(pkt.seg_units);
       cfg.gap = GAP_W'(pkt.gap_chips());
       cfg.win_pre = 8'd32;
       cfg.run_len = 3'd2;
@@ -149,12 +184,13 @@ package tb_sts_corr_pkg;
     endfunction
 
     function int unsigned due_chip(corr_packet pkt, int unsigned index);
-      int unsigned seg = index / SEG_PULSES;
-      int unsigned n = index % SEG_PULSES;
-      return (pkt.win_base >> 1) + seg * (SEG_CHIPS + pkt.gap_chips()) + 8 * n;
+      int unsigned seg = index / pkt.seg_pulses();
+      int unsigned n = index % pkt.seg_pulses();
+      return (pkt.win_base >> 1) + seg * (pkt.seg_chips() + pkt.gap_chips()) + 8 * n;
     endfunction
 
     function int sample(corr_packet pkt);
+      if (pkt.full_scale == 2) return random.chance_per_10000(5000) ? SMP_LIMIT : -SMP_LIMIT;
       if (pkt.full_scale != 0 && random.chance_per_10000(3000)) return random.chance_per_10000(5000) ? SMP_LIMIT : -SMP_LIMIT;
       return random.range(-SMP_LIMIT, SMP_LIMIT);
     endfunction
@@ -163,7 +199,7 @@ package tb_sts_corr_pkg;
     // pulse of a segment meets skipped chips.
     function void plan_stream(corr_packet pkt, int cycles);
       int unsigned chip = pkt.start_chip;
-      int unsigned last_due = due_chip(pkt, pkt.seg_count * SEG_PULSES - 1);
+      int unsigned last_due = due_chip(pkt, pkt.seg_count * pkt.seg_pulses() - 1);
       int last_valid = -1;
       int unsigned held_chip = chip;
       stream_valid.delete();
@@ -172,15 +208,23 @@ package tb_sts_corr_pkg;
       stream_im0.delete();
       stream_re1.delete();
       stream_im1.delete();
+      chip_cycle.delete();
+      stream_inserts = 0;
+      stream_drops = 0;
       for (int t = 0; t < cycles; t++) begin
         bit valid = !random.chance_per_10000(int'(pkt.drop_rate));
+        bit in_windows = chip >= (pkt.win_base >> 1) && chip < last_due + 128;
+        int unsigned planned = chip;
         if (valid && last_valid >= 0 && pkt.skip_chip.exists(chip)) chip++;
         if (valid && last_valid >= 0) begin
           int unsigned offset = chip - (pkt.win_base >> 1);
           int rate = int'(pkt.insert_rate);
-          if (chip >= (pkt.win_base >> 1) && offset % (SEG_CHIPS + pkt.gap_chips()) < 200) rate += int'(pkt.head_insert_rate);
+          if (chip >= (pkt.win_base >> 1) && offset % (pkt.seg_chips() + pkt.gap_chips()) < 200) rate += int'(pkt.head_insert_rate);
           if (chip < last_due + 64 && random.chance_per_10000(rate)) chip++;
         end
+        if (in_windows && valid && chip != planned) stream_inserts++;
+        if (in_windows && !valid) stream_drops++;
+        if (valid) chip_cycle[chip] = t;
         stream_valid.push_back(valid);
         stream_chip.push_back(valid ? chip : held_chip);
         stream_re0.push_back(sample(pkt));
@@ -211,20 +255,22 @@ package tb_sts_corr_pkg;
       drop_banks();
       expect_idle = 1'b1;
       have_prev_chip = 1'b0;
+      energy_state = ENERGY_CLEARED;
     endtask
 
     function void start_packet(corr_packet pkt);
-      total_pulses = pkt.seg_count * SEG_PULSES;
+      total_pulses = pkt.seg_count * pkt.seg_pulses();
       next_pulse = 0;
       any_delivered = 1'b0;
       extra_pending = 1'b0;
       seg_first_done = '{default: 0};
       polarity.delete();
+      window_starts.delete();
       for (int j = 0; j < int'(total_pulses); j++) polarity.push_back(random.next() % 2 == 1);
       drop_banks();
       last_seg_released = 0;
       cuwb_model_cfg_reset();
-      cuwb_model_cfg_write(REG_STS_CFG, ((pkt.seg_count - 1) & 3) | ((SEG_CHIPS / SEG_UNIT) << 8) | (32 << 24));
+      cuwb_model_cfg_write(REG_STS_CFG, ((pkt.seg_count - 1) & 3) | (pkt.seg_units << 8) | (32 << 24));
       cuwb_model_corr_start();
     endfunction
 
@@ -239,14 +285,14 @@ package tb_sts_corr_pkg;
         extra_pending = 1'b0;
         pulse.valid = 1'b1;
         pulse.pol = random.next() % 2 == 1;
-        pulse.seg = SEG_W'(next_pulse / SEG_PULSES);
+        pulse.seg = SEG_W'(next_pulse / pkt.seg_pulses());
         pulse.odd = pkt.win_base[0];
         return pulse;
       end
 
       if (next_pulse < total_pulses) begin
         int unsigned due = due_chip(pkt, next_pulse);
-        int unsigned seg = next_pulse / SEG_PULSES;
+        int unsigned seg = next_pulse / pkt.seg_pulses();
         if (have_prev_chip && prev_chip >= due) begin
           next_pulse++;
         end else if (valid && chip >= due) begin
@@ -255,13 +301,14 @@ package tb_sts_corr_pkg;
             pulse.pol = polarity[next_pulse];
             pulse.seg = SEG_W'(seg);
             pulse.first = !seg_first_done[seg];
-            pulse.last = (next_pulse % SEG_PULSES) == SEG_PULSES - 1;
+            pulse.last = (next_pulse % pkt.seg_pulses()) == pkt.seg_pulses() - 1;
             pulse.odd = pkt.win_base[0];
             seg_first_done[seg] = 1'b1;
             any_delivered = 1'b1;
+            window_starts.push_back(2 * due + pkt.win_base[0]);
             extra_pending = next_pulse + 1 < total_pulses && due_chip(pkt, next_pulse + 1) == due + 8 &&
                             (random.chance_per_10000(pkt.extra_rate) ||
-                             pkt.extra_rate > 0 && (next_pulse + 1) % SEG_PULSES == SEG_PULSES - 1);
+                             pkt.extra_rate > 0 && (next_pulse + 1) % pkt.seg_pulses() == pkt.seg_pulses() - 1);
           end
           next_pulse++;
         end
@@ -332,11 +379,70 @@ package tb_sts_corr_pkg;
       foreach (entry.re[k]) if (entry.re[k] != 0 || entry.im[k] != 0) taps_nonzero++;
     endfunction
 
+    // E[r] as the chapter sums it over the windows of the delivered pulses.
+    // Every delivered pulse is on time, so W' = W, and an extra pulse takes
+    // or loses the slot of a delivered one without moving a window.
+    function energy_t chapter_energy();
+      energy_t sum = '{default: 0};
+      foreach (window_starts[p])
+        for (int r = 0; r < STS_E_TAPS; r++) begin
+          int unsigned index = window_starts[p] + r;
+          if (chip_cycle.exists(index >> 1)) begin
+            int t = chip_cycle[index >> 1];
+            longint re = index[0] ? stream_re1[t] : stream_re0[t];
+            longint im = index[0] ? stream_im1[t] : stream_im0[t];
+            sum[r] += longint'(re * re + im * im);
+          end
+        end
+      return sum;
+    endfunction
+
+    function void take_energy(corr_packet pkt);
+      energy_t chapter = chapter_energy();
+      int differ = 0;
+      bit same = 1'b1;
+      foreach (energy_final[r]) begin
+        energy_final[r] = cuwb_model_corr_energy(r);
+        if (energy_final[r] != chapter[r]) begin
+          differ = r;
+          same = 1'b0;
+        end
+      end
+      sb.check(same, $sformatf("model energy E[%0d] %0d, chapter sum %0d", differ, energy_final[differ],
+                               chapter[differ]));
+      energy_state = ENERGY_FINAL;
+      energy_finals++;
+      if (stream_inserts > 0 && pkt.win_base[0]) energy_odd_inserts++;
+      if (stream_inserts > 0 && !pkt.win_base[0]) energy_even_inserts++;
+      if (stream_drops > 0) energy_drops++;
+    endfunction
+
+    function void check_energy();
+      sts_energy_t got = vif.energy;
+      int wrong = -1;
+      string expected;
+      for (int r = STS_E_TAPS - 1; r >= 0; r--) begin
+        longint unsigned value = longint'(got[r]);
+        if (energy_state inside {ENERGY_CLEARED, ENERGY_ARMED} && value != 0) begin
+          wrong = r;
+          expected = "zero";
+        end else if (energy_state inside {ENERGY_PARTIAL, ENERGY_FINAL} && value < energy_seen[r]) begin
+          wrong = r;
+          expected = $sformatf("at least the earlier %0d", energy_seen[r]);
+        end else if (energy_state == ENERGY_FINAL && value != energy_final[r]) begin
+          wrong = r;
+          expected = $sformatf("model %0d", energy_final[r]);
+        end
+      end
+      sb.check(wrong < 0, $sformatf("energy E[%0d] %0d, expected %s", wrong, wrong < 0 ? 0 : got[wrong], expected));
+      foreach (energy_seen[r]) energy_seen[r] = longint'(got[r]);
+    endfunction
+
     // Runs one packet from reset release to the release of its last bank.
     task automatic run_packet(corr_packet pkt, int watchdog);
       int arm_cycle = pkt.arm_at >= 0 ? pkt.arm_at : random.chance_per_10000(3000) ? 0 : random.range(1, 12);
       int cycles = arm_cycle + int'(pkt.start_chip) + int'(pkt.win_base) +
-                   int'(pkt.seg_count) * (SEG_CHIPS + int'(pkt.gap_chips())) + 4000;
+                   int'(pkt.seg_count) * int'(pkt.seg_chips() + pkt.gap_chips()) + 4000;
       bit armed = 1'b0;
       bit stopped = 1'b0;
       int done_cycle = -1;
@@ -422,6 +528,7 @@ package tb_sts_corr_pkg;
           sb.check(vif.bank.ready == (ready != 0), $sformatf("bank ready %0d, model %0d", vif.bank.ready, ready));
           if (ready != 0) begin
             take_ready();
+            if (handed[$].last_seg) take_energy(pkt);
             // abort or reset with the last bank still handed
             if (handed[$].last_seg && pkt.stop_after_last >= 0) begin
               if (pkt.stop_by_reset) pkt.reset_at = t + pkt.stop_after_last;
@@ -438,23 +545,29 @@ package tb_sts_corr_pkg;
                                vif.bank_rd_data.re, vif.bank_rd_data.im, pipe_re[2], pipe_im[2]));
           end
           sb.check(vif.idle == expect_idle, $sformatf("idle %0d, expected %0d", vif.idle, expect_idle));
+          check_energy();
         end
 
         @(posedge vif.clk);
         #1;
 
-        // idle from the next cycle
+        // idle and energy from the next cycle
         if (ctrl.arm && !ctrl.abort) expect_idle = 1'b0;
         if (ctrl.abort) expect_idle = 1'b1;
+        if (ctrl.abort) energy_state = ENERGY_CLEARED;
+        else if (ctrl.arm) energy_state = ENERGY_ARMED;
+        else if (energy_state == ENERGY_ARMED) energy_state = ENERGY_PARTIAL;
         if (rel.release_bank && last_seg_released == 1) begin
           expect_idle = 1'b1;
           last_seg_released = 2;
           done_cycle = t;
         end
         if (t == pkt.reset_at) begin
+          energy_state = ENERGY_CLEARED;
           repeat (3) begin
             #3;
             sb.check(!vif.bank.ready, "bank ready during reset");
+            check_energy();
             @(posedge vif.clk);
             #1;
           end
@@ -462,6 +575,7 @@ package tb_sts_corr_pkg;
           expect_idle = 1'b1;
           drop_banks();
           sb.check(vif.idle == 1'b1, "idle in the first cycle after reset");
+          check_energy();
           return;
         end
         if (done_cycle >= 0 && t >= done_cycle + (pkt.stray_after_end ? 300 : 40)) return;
@@ -476,6 +590,7 @@ endpackage
 
 module tb_sts_corr;
   import cuwb_pkg::*;
+  import cuwb_sts_corr_pkg::*;
   import cuwb_unit_pkg::*;
   import tb_sts_corr_pkg::*;
 
@@ -494,12 +609,15 @@ module tb_sts_corr;
     .i_bank_rd     (bus.bank_rd),
     .o_bank_rd_data(bus.bank_rd_data),
     .i_bank_rel    (bus.bank_rel),
+    .o_energy      (bus.energy),
     .o_idle        (bus.idle)
   );
 
   corr_env env;
 
   task automatic run(string name, int unsigned seed, corr_packet pkt, bit keep_state = 1'b0);
+    bit complete = pkt.abort_at < 0 && pkt.reset_at < 0 && pkt.cut_at < 0;
+    int finals = env.energy_finals;
     sb.begin_test(name);
     env.random = new(seed);
     bus.cfg = env.make_cfg(pkt);
@@ -513,11 +631,20 @@ module tb_sts_corr;
     end
     env.banks_handed = 0;
     env.taps_nonzero = 0;
-    env.run_packet(pkt, 80000);
-    $display("%-16s seed %0d segs %0d gap %0d base %0d: %0d banks, %0d non-zero taps, %0d checks, %0d failed",
-             name, seed, pkt.seg_count, pkt.gap_chips(), pkt.win_base, env.banks_handed, env.taps_nonzero,
-             sb.test_checks(), sb.test_failures());
+    env.run_packet(pkt, 80000 + int'(pkt.seg_count * (pkt.seg_chips() + pkt.gap_chips())));
+    if (complete)
+      sb.check(env.energy_finals == finals + 1, "energy of a whole packet not compared at its last hand-off");
+    $display("%s", $sformatf({"%-16s seed %0d segs %0d gap %0d base %0d: %0d banks, %0d non-zero taps, ",
+                              "%0d inserts, %0d drops, E[0] %0d, %0d checks, %0d failed"}, name, seed,
+                             pkt.seg_count, pkt.gap_chips(), pkt.win_base, env.banks_handed, env.taps_nonzero,
+                             env.stream_inserts, env.stream_drops, env.energy_seen[0], sb.test_checks(),
+                             sb.test_failures()));
   endtask
+
+  function automatic int unsigned random_base(int unsigned seed);
+    rng random = new(seed);
+    return random.range(0, 1400);
+  endfunction
 
   function automatic corr_packet make(int unsigned seed);
     corr_packet pkt = new();
@@ -584,7 +711,7 @@ module tb_sts_corr;
     pkt.start_chip = 0;
     pkt.steady_stream();
     for (int j = 0; j < 8; j++) pkt.skip_chip[pkt.window_chip(0, 40 + 3 * j) + 9 * j] = 1'b1;
-    pkt.skip_chip[pkt.window_chip(0, SEG_PULSES - 1) + 127] = 1'b1;
+    pkt.skip_chip[pkt.window_chip(0, pkt.seg_pulses() - 1) + 127] = 1'b1;
     pkt.skip_chip[pkt.window_chip(1, 100) + 7] = 1'b1;
     run("insert_odd", seed + 17, pkt);
 
@@ -631,7 +758,7 @@ module tb_sts_corr;
     pkt.seg_count = 2;
     pkt.win_base = 300;
     pkt.start_chip = 0;
-    pkt.cut_at = SEG_CHIPS + 600;
+    pkt.cut_at = pkt.seg_chips() + 600;
     run("cut", seed + 12, pkt);
     pkt = make(seed + 13);
     pkt.seg_count = 1;
@@ -671,12 +798,44 @@ module tb_sts_corr;
     pkt.stray_after_end = 1'b1;
     run("stray_after_end", seed + 16, pkt);
 
+    // energy held past the end of a packet until the next arm
+    pkt = make(seed + 18);
+    pkt.seg_count = 2;
+    run("hold_energy", seed + 18, pkt);
+    pkt = make(seed + 19);
+    pkt.seg_count = 1;
+    pkt.arm_at = 30;
+    run("after_hold", seed + 19, pkt, 1'b1);
+
+    // four of the longest segments at full scale, the largest energy the width must hold
+    pkt = make(seed + 30);
+    pkt.seg_count = 4;
+    pkt.seg_units = 256;
+    pkt.gap = 0;
+    pkt.win_base = 100 + random_base(seed + 30);
+    pkt.start_chip = 0;
+    pkt.arm_at = 0;
+    pkt.full_scale = 2;
+    pkt.steady_stream();
+    run("energy_max", seed + 30, pkt);
+    foreach (env.energy_seen[r])
+      sb.check(env.energy_seen[r] == 64'd65536 * 2 * SMP_LIMIT * SMP_LIMIT,
+               $sformatf("largest energy E[%0d] %0d, expected %0d", r, env.energy_seen[r],
+                         64'd65536 * 2 * SMP_LIMIT * SMP_LIMIT));
+
     // random packets
     for (int k = 0; k < 4; k++) begin
       pkt = make(seed + 20 + k);
       run($sformatf("random_%0d", k), seed + 20 + k, pkt);
     end
 
+    // energy compared with inserts at both parities and with drops
+    sb.begin_test("energy_coverage");
+    sb.check(env.energy_odd_inserts > 0 && env.energy_even_inserts > 0 && env.energy_drops > 0,
+             $sformatf("energy compared in %0d packets, with inserts odd %0d even %0d, with drops %0d",
+                       env.energy_finals, env.energy_odd_inserts, env.energy_even_inserts, env.energy_drops));
+    $display("energy_coverage  energy compared in %0d packets, with inserts odd %0d even %0d, with drops %0d",
+             env.energy_finals, env.energy_odd_inserts, env.energy_even_inserts, env.energy_drops);
     sb.end_run("sts_corr unit test");
   end
 
