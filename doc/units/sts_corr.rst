@@ -177,7 +177,7 @@ of the key unit's words, ``|C_g[r]|^2`` has the expectation of the part of
 
 ``E[r]`` is unsigned, 35 bits wide (``STS_E_W`` in ``cuwb_sts_corr_pkg``): four
 segments of at most 16,384 pulses give at most
-``65,536 * 2 * 511^2 = 34,225,520,000 < 2^35``. ``o_energy`` holds ``E[r]``
+``65,536 * 2 * 511^2 = 34,225,651,712 < 2^35``. ``o_energy`` holds ``E[r]``
 in element ``r``. All 16 are cleared at ``arm`` and ``abort`` and are zero
 after reset. ``o_energy`` is final from the cycle of ``o_bank.ready`` with
 ``last_seg`` set and holds until the next ``arm`` or ``abort``. Between
