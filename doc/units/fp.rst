@@ -605,8 +605,8 @@ The level ``Lpre`` of the consistency rule is formed from ``pre_pow`` and
 An STS pass must therefore have its ``done`` in cycle ``M + 13`` or later,
 which always holds in the block, where the STS pass starts long after the match.
 
-The coherence test selects ``Ef`` in cycle 52 of the STS pass, once ``pos``
-is known, and converts it with its own pack and log stages.
+The coherence test selects ``Ef`` by the search's first-path tap in cycle 52
+of the STS pass and converts it with its own pack and log stages.
 
 Arm and abort
 -------------

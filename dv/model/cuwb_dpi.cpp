@@ -539,6 +539,8 @@ long long cuwb_model_fp_out(int field) {
       return r.incoherent;
     case CUWB_FP_OUT_ENERGY:
       return (long long)r.energy;
+    case CUWB_FP_OUT_INDEX:
+      return r.fp_index;
     default:
       return 0;
   }

@@ -220,5 +220,6 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_FP_OUT_OTHER 19
 #define CUWB_FP_OUT_INCOHERENT 20
 #define CUWB_FP_OUT_ENERGY 21
+#define CUWB_FP_OUT_INDEX 22
 
 #endif

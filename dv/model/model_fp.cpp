@@ -251,7 +251,8 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, 
   res.short_sts = res.level_sts + 2 * int64_t(cfg_.cons_pre) < res.level_pre;
 
   // coherence, the first-path power against the energy of its tap
-  res.energy = sts_energy[(pos / 64) % STS_E_TAPS];
+  res.fp_index = eval.no_fp ? 0 : eval.fp_index;
+  res.energy = sts_energy[res.fp_index % STS_E_TAPS];
   res.incoherent = log_code(fp_code) < log_code(pack_power(res.energy)) + COH_MIN;
 
   res.cons_other = eval.no_fp || res.pre_none || far || uint32_t(eval.window_code) < floor_code;

@@ -430,6 +430,7 @@ struct FpResult {
   bool incoherent = false;
   bool cons_other = false;
   uint64_t energy = 0;
+  int fp_index = 0;
   int pos = 0;
   int64_t frac_term = 0;
   int span_first = 0;

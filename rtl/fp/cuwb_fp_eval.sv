@@ -459,7 +459,7 @@ module cuwb_fp_eval
       .i_flush     (i_flush),
       .i_valid     (state_r == ST_CONS),
       .i_energy    (i_sts_energy),
-      .i_tap       (pos_r[SUBTAP_W+COH_SEL_W-1:SUBTAP_W]),
+      .i_tap       (fp_idx_r[COH_SEL_W-1:0]),
       .i_lg_fp     (lg_fp),
       .o_valid     (coh_valid),
       .o_incoherent(coh_incoherent)

@@ -85,6 +85,7 @@ package tb_fp_pkg;
   localparam int OUT_OTHER = 19;
   localparam int OUT_INCOHERENT = 20;
   localparam int OUT_ENERGY = 21;
+  localparam int OUT_INDEX = 22;
 
   localparam int COH_MIN = 192;
   localparam longint unsigned ENERGY_MAX = (64'd1 << STS_E_W) - 1;
@@ -514,12 +515,13 @@ package tb_fp_pkg;
 
       // the coherence test again, on the element this testbench drove
       if (!r.no_fp) begin
-        longint unsigned driven = sts_energy[r.fp_tap % STS_E_TAPS];
+        int fp_index = int'(cuwb_model_fp_out(OUT_INDEX));
+        longint unsigned driven = sts_energy[fp_index % STS_E_TAPS];
         bit rule = incoherent(r.fp_pow, driven);
         int margin = log_code(driven) + COH_MIN - log_code(lin_code(r.fp_pow));
         sb.check(ef == driven && coh == rule,
                  $sformatf("model Ef %0d incoherent %0d, testbench E[%0d] %0d incoherent %0d", ef, coh,
-                           r.fp_tap % STS_E_TAPS, driven, rule));
+                           fp_index % STS_E_TAPS, driven, rule));
         if (!other && !short_sts) begin
           if (rule) coh_set++;
           else coh_clear++;
@@ -854,7 +856,7 @@ module tb_fp;
   // of the limit or anywhere.
   function automatic void draw_energy(fp_schedule plan, cir_shape shape, int mode);
     int fp_pow;
-    int fp_tap;
+    int fp_index;
     int target;
     longint unsigned clear_max;
     longint unsigned low;
@@ -867,8 +869,8 @@ module tb_fp;
     foreach (shape.pow[k]) cuwb_model_fp_tap(k, shape.pow[k]);
     cuwb_model_fp_eval(0, 0);
     fp_pow = int'(cuwb_model_fp_result(FP_POW));
-    fp_tap = int'(cuwb_model_fp_result(FP_TAP));
-    target = fp_tap % STS_E_TAPS;
+    fp_index = int'(cuwb_model_fp_result(FP_PRE_TAP));
+    target = fp_index % STS_E_TAPS;
 
     // largest energy that keeps the test passed
     can_clear = !incoherent(fp_pow, 0);
