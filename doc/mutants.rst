@@ -40,7 +40,7 @@ row through these steps:
    that Verilator writes the same C++ for the unchanged modules as in the
    baseline build and ccache compiles only the files that the change
    touches. For a unit testbench the list holds only ``rtl/pkg``,
-   ``rtl/common`` and the unit's own folder.
+   ``rtl/common``, the packages of every unit and the unit's own folder.
 #. The test is built against the copy. The Verilator dependency file must
    name the mutated file of the copy, or the row is an error.
 #. The test is run.
@@ -231,7 +231,8 @@ ids, on lines that are not yet in the table, and refuses a seed that was used
 before (set ``MUT_SEED`` and ``MUT_COUNT``). The first 30 rows were drawn with
 seed ``cuwb-mutants-1`` by an earlier version of the script, which knew more
 forms of each operator, so not every one of them would be drawn again by the
-rules above. A row is removed only when its bug does not build or its line is
+rules above. Rows m31 and m32 were chosen by hand for the pulse energy and
+the coherence test, and carry no seed. A row is removed only when its bug does not build or its line is
 gone, and the commit that removes it says which.
 
 Table

@@ -171,7 +171,8 @@ def apply(root, row, work):
                             check=True).stdout.split()
     unit = row['test'][len('test-unit-'):]
     if row['test'].startswith('test-unit-'):
-        listed = [p for p in listed if p.startswith(('rtl/pkg/', 'rtl/common/', f'rtl/{unit}/'))]
+        listed = [p for p in listed
+                  if p.startswith(('rtl/pkg/', 'rtl/common/', f'rtl/{unit}/')) or p.endswith('_pkg.sv')]
     # Only the mutated file is read from the copy. Every other file keeps the
     # path of the product build, so that Verilator writes the same C++ for it
     # and ccache does not compile it again.
