@@ -8,8 +8,9 @@ design of acquisition under offset, a fourth (rows 24 to 26) against the
 confirmation with its own factor, rows 27 to 34 against the preamble first
 path, rows 35 to 40 against the SFD matcher and rows 41 to 52 against
 the SFD decision on the preamble reference with its preamble-loss exit, and
-the rows from 53 on against the consistency test of the STS power per pulse
-against the preamble. Every case below held. The fix column
+rows 53 to 55 against the consistency test of the STS power per pulse
+against the preamble, and the rows from 56 on against the coherence test of
+the first path against the pulse energy. Every case below held. The fix column
 gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
@@ -297,3 +298,33 @@ the last column names the test or run that covers it or says that none does.
      - low
      - The chapter states the assumption and how much ``CONS_PRE`` must be raised for another ratio.
      - Text only
+   * - 56
+     - The coherence test took the energy of tap ``fp_tap mod 16``, the tap after interpolation, while ``fp_pow`` is the power of the search's tap ``j``. For a path just ahead of a tap ``fp_tap`` is ``j - 1``, whose pulse phase holds 0.3 to 0.9 of the energy at ``j``, so the limit fell from 8 to about 2.4 to 7. In the review's Monte Carlo 45 of 4,000 boosted packets passed at ``WIN_PRE`` 32 and 93 of 4,000 at ``WIN_PRE`` 8, against 10 and 16 with ``j``.
+     - high
+     - ``Ef`` is element ``j mod 16``. ``j`` is known before the divider runs, so ``done`` stays in cycle 58.
+     - ``make test-unit-fp`` draws the element of ``j`` near the limit and other elements on the other side; with ``Ef`` taken at ``fp_tap`` in a copy of the RTL it fails 287 checks. Boosted-STS populations of the accuracy runs (see row 53)
+   * - 57
+     - The chapter gave ``exp(-8)`` as the probability that uncorrelated energy passes. A single path of fixed phase leaves a residue with one degree of freedom, which passes with ``erfc(2)``, 0.47%, per tested tap.
+     - medium
+     - The chapter gives ``erfc(2)`` and leaves the per-packet figure to the accuracy runs.
+     - Text only; the per-packet figures are those of row 53
+   * - 58
+     - The interface paragraph promised 99% for early energy with and without a preamble copy, although no run had measured the rule, no population covers energy near the true path without a copy, and the energy is that of the tap's pulse phase, not of the tap's own samples.
+     - medium
+     - The paragraph names the energy of the pulse phase and points to the scope of the chapter, which names the measured populations and says that the near case is not measured.
+     - Text only; the populations of row 53
+   * - 59
+     - Taps from 16 on also correlate up to 240 samples after the last pulse of each segment, which ``E`` never counts. A spike placed there builds teeth at ``WIN_PRE`` with nothing earlier and leaves ``E`` unchanged.
+     - low
+     - None. The spike must exceed the noise per sample by ``8 * S * Np`` (39 dB at 1,024 pulses), which the 8-bit ADC does not hold at the AGC target. The chapter states the limit.
+     - None
+   * - 60
+     - A tone that the notch leaves 20 dB above the signal per sample raises ``E`` above the CIR noise floor. At 18 dB first-path SNR the review's Monte Carlo flagged 156 of 478 packets with a first path by this test alone, about none at 14 dB or less.
+     - low
+     - None. The measured notch suppression is at least 40.7 dB, which leaves no effect. The chapter states the limit.
+     - The interferer population of the accuracy runs has not been run with the test
+   * - 61
+     - Taking ``Ef`` after the divider would delay ``done``, the 35-bit accumulation breaks the rule of one 24-bit add per stage, and ``o_energy`` is 560 wires between two layout rows.
+     - low
+     - ``Ef`` is selected by ``j`` in cycle 52 and ``done`` stays in cycle 58. Each energy is a 24-bit add with a carry in one stage and an 11-bit increment in the next. The wires stay.
+     - ``make test-unit-fp`` checks ``done`` in cycle 58, ``make test-unit-sts_corr`` every energy bit-exactly, and the layout rows ``cuwb_sts_corr`` and ``cuwb_fp`` time the stages
