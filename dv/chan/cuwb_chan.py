@@ -504,6 +504,9 @@ def generate(case, seed=None):
     total_chips = last_chip + 1 + case["tail_chips"]
     clean = receive(case, chips, amps, delays, gains, total_chips)
 
+    if "early_sts_db" in case and "early_ns" not in case:
+        raise ValueError("early_sts_db needs early_ns")
+
     # Energy ahead of the first path that repeats the preamble and SFD but not
     # the STS. It is computed 64 samples late and moved back, because the
     # channel kernel spans non-negative delays only.
@@ -511,6 +514,8 @@ def generate(case, seed=None):
         pulses = sts_pulse_count(case)
         fake = amps.copy()
         fake[-pulses:] = rng["early"].choice([-1.0, 1.0], size=pulses)
+        if "early_sts_db" in case:
+            fake[-pulses:] *= 10 ** (case["early_sts_db"] / 20)
         gain = np.max(np.abs(gains)) * 10 ** (-case["early_db"] / 20) * np.exp(2j * np.pi * rng["early"].uniform())
         lead = 64
         delay = delays[0] - case["early_ns"] / SAMPLE_NS + lead
