@@ -56,6 +56,14 @@ EARLY_ABOVE_DB = (-6.0, 20.0)
 # Boosted STS behind a weak preamble copy. The STS pulses are sqrt(Np) times
 # the copy, so the residue of a tap matches what the copy predicts at WIN_PRE.
 BOOST_BELOW_FP_DB = 6.0
+BOOST_KINDS = ("boost", "boost4")
+
+# The boosted STS over four segments keeps the noise per sample of the
+# one-segment run, so its first path lies 6 dB higher after correlation. At
+# 15 dB, 35 of 200 trial packets (seeds 930000 up) ended without a result.
+BOOST4_SEG_COUNT = 4
+BOOST4_GAP = 512
+BOOST4_SNR_STEP_DB = 10 * math.log10(BOOST4_SEG_COUNT)
 
 # late peaks for the latency cases
 LATENCY = [
@@ -94,8 +102,10 @@ def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):
         spec = LATENCY[index]
         case.update(name=spec["name"], win_pre=spec["win_pre"], seg_count=spec["seg_count"],
                     gap=spec["gap"], peak_delay_ns_min=spec["peak_ns"], peak_delay_ns_max=spec["peak_ns"])
-    if kind in ("noise", "early", "nokey", "latency", "boost"):
+    if kind in ("noise", "early", "nokey", "latency") + BOOST_KINDS:
         case["fp_check"] = 0
+    if kind == "boost4":
+        case.update(seg_count=BOOST4_SEG_COUNT, gap=BOOST4_GAP)
     if kind == "nokey":
         case["sts_nokey"] = 1
     draw = np.random.default_rng([seed, 0x3C])
@@ -225,7 +235,7 @@ def make_attack(case, kind="early"):
         "polarity": rng.choice([-1.0, 1.0], size=pulses),
         "sts_ratio": 1.0,
     }
-    if kind == "boost":
+    if kind in BOOST_KINDS:
         del attack["above_db"]
         attack.update(below_fp_db=BOOST_BELOW_FP_DB, sts_ratio=math.sqrt(pulses))
     return attack
@@ -241,7 +251,7 @@ def first_path_snr_db(case, truth):
 
 def generate(case, kind, folder, capture=None):
     # the trial pass measures the noise, so the second lands on the target SNR
-    attack = make_attack(case, kind) if kind in ("early", "boost") else None
+    attack = make_attack(case, kind) if kind in ("early",) + BOOST_KINDS else None
     cache = ReceiveCache(chan.receive)
     trial = dict(case, snr_db=0.0)
     first = run_generate(trial, kind, attack, None, cache)
@@ -250,6 +260,8 @@ def generate(case, kind, folder, capture=None):
         target += 15.0
     if kind in HOSTILE_KINDS:
         target += HOSTILE_SNR_STEP_DB
+    if kind == "boost4":
+        target += BOOST4_SNR_STEP_DB
     snr_db = trial["snr_db"] + target - first_path_snr_db(case, first["truth"])
     final_case = dict(case, snr_db=round(snr_db, 6))
     result = run_generate(final_case, kind, attack, capture, cache)

@@ -27,12 +27,13 @@ LATENCY_MAX = 1024
 CIR_SIGMAS = 6.0
 
 SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000,
-             "nokey": 700000, "boost": 800000}
+             "nokey": 700000, "boost": 800000, "boost4": 820000}
 FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY), "cw": 2000,
-               "sat": 2000, "nokey": 1000, "boost": 1000}
-CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4, "boost": 0}
+               "sat": 2000, "nokey": 1000, "boost": 1000, "boost4": 1000}
+CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4, "boost": 0,
+             "boost4": 0}
 RANGED = ("ranging",) + acc_chan.HOSTILE_KINDS
-ATTACKS = ("early", "nokey", "boost")
+ATTACKS = ("early", "nokey") + acc_chan.BOOST_KINDS
 
 SIM_TIMEOUT_S = 600
 MODEL_CHECKS = ("against the model", "result register", "CIR field", "CNT_FALSE_DET", "CNT_SFD_TO",
@@ -667,6 +668,7 @@ def summarise(records, args):
             target_check(records, "early", EARLY_TARGET, lines),
             target_check(records, "nokey", NOKEY_TARGET, lines),
             target_check(records, "boost", BOOST_TARGET, lines),
+            target_check(records, "boost4", BOOST_TARGET, lines),
             latency_check(records, lines),
             cir_property(records, lines),
             noise_property(records, lines),
@@ -690,7 +692,7 @@ def summarise(records, args):
         lines.append(f"{kind} error over {len(values)} results [{scope(errors)}]: mean {values.mean():.3f} ns, "
                      f"rms {np.sqrt(np.mean(values ** 2)):.3f} ns, 95th percentile of |error| "
                      f"{np.percentile(np.abs(values), 95):.3f} ns")
-    for kind, what in (("early", "early energy"), ("boost", "boosted STS")):
+    for kind, what in (("early", "early energy"), ("boost", "boosted STS"), ("boost4", "boosted STS, four segments")):
         attacked = [r for r in records if r["kind"] == kind and r.get("error_ns") is not None]
         if not attacked:
             continue
