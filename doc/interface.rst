@@ -553,10 +553,12 @@ per pulse at the preamble first path than the preamble does there, or when
 the STS power of the first path is less than eight times the energy that the
 samples of its pulse phase carry without correlation (first-path chapter,
 Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
-99% of packets whose early energy is uncorrelated with the key unit's
-polarities, at any power, and of packets whose STS does not match those
-polarities, at any power of their STS pulses. The Consistency section of the
-first-path chapter states the scope and the populations that measure it.
+99% of packets whose early energy carries a copy of the preamble and STS
+pulses uncorrelated with the key unit's polarities, at any power of either,
+and of packets whose STS does not match those polarities. Early energy
+present only during the STS is flagged only where it becomes the first path.
+The Consistency section of the first-path chapter states the scope and the
+populations that measure it.
 
 CIR readout window
 ------------------

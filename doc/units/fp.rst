@@ -440,8 +440,8 @@ Consistency
 
    * early energy whose STS pulses are uncorrelated with the key unit's
      polarities, at any power relative to the true path, more than
-     ``CONS_TAPS`` taps ahead of it, that either carries no copy of the
-     preamble or carries one at the same power per pulse as its STS pulses;
+     ``CONS_TAPS`` taps ahead of it, that carries a copy of the preamble at
+     the same power per pulse as its STS pulses;
    * a packet whose STS does not match the key unit's polarities, sent at the
      same power per pulse as its preamble;
    * a sender that sends its STS pulses, uncorrelated with the key unit's
@@ -450,11 +450,12 @@ Consistency
      the level that the preamble copy predicts at ``WIN_PRE``, with one
      segment or with four.
 
-   The coherence test applies wherever the first path is found, so early
-   energy without a copy of the preamble that arrives within ``CONS_TAPS``
-   taps of the true path passes only with the probability above when its
-   residue becomes the first path. No population of the accuracy runs
-   measures that case.
+   Early energy that carries no copy of the preamble and is present only
+   during the STS is outside that scope. The preamble first path then lies
+   at the true path, and where the residue stays under the threshold the
+   packet reports the true path without the flag. Where the residue becomes
+   the first path, the coherence test rejects it except with the probability
+   above, also within ``CONS_TAPS`` taps of the true path.
 
    The rule assumes that the transmitter sends preamble and STS pulses at the
    same amplitude. For a peer that sends its preamble ``r`` dB above its STS
