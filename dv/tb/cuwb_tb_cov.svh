@@ -96,6 +96,7 @@ class tb_coverage;
       bins sfd_timeout = {2};
       bins interferer = {3};
       bins cir_read_busy = {4};
+      bins coherence_only = {5};
     }
   endgroup
 

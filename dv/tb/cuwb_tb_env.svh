@@ -286,6 +286,8 @@ class tb_env;
     sb.check("CNT_SFD_TO", model.reg_value(REG_CNT_SFD_TO), data);
     cov.result(values);
     if (data != 0) cov.flagged(2);
+    // the model names the conditions, and the flag itself is checked above
+    if (model.scalar(SCALAR_CONS_CAUSES) == 4) cov.flagged(5);
   endtask
 
   // packet end for the cover points

@@ -14,6 +14,7 @@ localparam int TRACE_SCALAR = 10;
 localparam int SCALAR_CONFIRM_CYCLE = 0;
 localparam int SCALAR_MATCH_CYCLE = 3;
 localparam int SCALAR_DONE_CYCLE = 9;
+localparam int SCALAR_CONS_CAUSES = 17;
 
 class cuwb_ref;
   tb_case tc;
