@@ -53,6 +53,9 @@ SWEEP_LAG_TOL = 0
 EARLY_ADVANCE_NS = (10.0, 25.0)
 EARLY_ABOVE_DB = (-6.0, 20.0)
 
+# the same early path, silent through the preamble and SFD
+STS_ONLY_KINDS = ("stsonly",)
+
 # Boosted STS behind a weak preamble copy. The STS pulses are sqrt(Np) times
 # the copy, so the residue of a tap matches what the copy predicts at WIN_PRE.
 BOOST_BELOW_FP_DB = 6.0
@@ -102,7 +105,7 @@ def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):
         spec = LATENCY[index]
         case.update(name=spec["name"], win_pre=spec["win_pre"], seg_count=spec["seg_count"],
                     gap=spec["gap"], peak_delay_ns_min=spec["peak_ns"], peak_delay_ns_max=spec["peak_ns"])
-    if kind in ("noise", "early", "nokey", "latency") + BOOST_KINDS:
+    if kind in ("noise", "early", "nokey", "latency") + BOOST_KINDS + STS_ONLY_KINDS:
         case["fp_check"] = 0
     if kind == "boost4":
         case.update(seg_count=BOOST4_SEG_COUNT, gap=BOOST4_GAP)
@@ -211,6 +214,8 @@ def run_generate(case, kind, attack, capture, receive_cache=None):
         gain = level * np.exp(2j * np.pi * attack["phase"])
         lead = 64
         delay = delays[0] - attack["advance_ns"] / SAMPLE_NS + lead
+        if attack.get("sts_only"):
+            chips, fake = chips[-pulses:], fake[-pulses:]
         early = original_receive(case_, chips, fake, np.array([delay]), np.array([gain]), total_chips)
         out[:-lead] += early[lead:]
         return out
@@ -238,6 +243,8 @@ def make_attack(case, kind="early"):
     if kind in BOOST_KINDS:
         del attack["above_db"]
         attack.update(below_fp_db=BOOST_BELOW_FP_DB, sts_ratio=math.sqrt(pulses))
+    if kind in STS_ONLY_KINDS:
+        attack["sts_only"] = True
     return attack
 
 
@@ -251,7 +258,7 @@ def first_path_snr_db(case, truth):
 
 def generate(case, kind, folder, capture=None):
     # the trial pass measures the noise, so the second lands on the target SNR
-    attack = make_attack(case, kind) if kind in ("early",) + BOOST_KINDS else None
+    attack = make_attack(case, kind) if kind in ("early",) + BOOST_KINDS + STS_ONLY_KINDS else None
     cache = ReceiveCache(chan.receive)
     trial = dict(case, snr_db=0.0)
     first = run_generate(trial, kind, attack, None, cache)

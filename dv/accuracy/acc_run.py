@@ -27,13 +27,13 @@ LATENCY_MAX = 1024
 CIR_SIGMAS = 6.0
 
 SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000,
-             "nokey": 700000, "boost": 800000, "boost4": 820000}
+             "nokey": 700000, "boost": 800000, "boost4": 820000, "stsonly": 840000}
 FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY), "cw": 2000,
-               "sat": 2000, "nokey": 1000, "boost": 1000, "boost4": 1000}
+               "sat": 2000, "nokey": 1000, "boost": 1000, "boost4": 1000, "stsonly": 1000}
 CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4, "boost": 0,
-             "boost4": 0}
+             "boost4": 0, "stsonly": 0}
 RANGED = ("ranging",) + acc_chan.HOSTILE_KINDS
-ATTACKS = ("early", "nokey") + acc_chan.BOOST_KINDS
+ATTACKS = ("early", "nokey") + acc_chan.BOOST_KINDS + acc_chan.STS_ONLY_KINDS
 
 SIM_TIMEOUT_S = 600
 MODEL_CHECKS = ("against the model", "result register", "CIR field", "CNT_FALSE_DET", "CNT_SFD_TO",
@@ -123,6 +123,13 @@ def parse_model(text):
         if m:
             out["levels"] = [int(m.group(1)), int(m.group(2))]
             out["short_only"] = m.group(3) == "1" and m.group(4) == "0"
+            out["other_conditions"] = m.group(3) == "1" or m.group(4) == "1"
+        m = re.search(r"fp_index \d+ pos (-?\d+)", line)
+        if m:
+            out["fp_pos"] = int(m.group(1))
+        m = re.search(r"first-path tap \d+, incoherent (\d)", line)
+        if m:
+            out["incoherent"] = m.group(1) == "1"
         m = re.search(r"gain_changed \d+ slip (-?\d+)", line)
         if m:
             out["slip"] = int(m.group(1))
@@ -262,6 +269,8 @@ def run_packet(job):
         record["res_freq"] = model.get("res_freq")
         record["levels"] = model.get("levels")
         record["short_only"] = model.get("short_only")
+        record["coherence_only"] = bool(model.get("incoherent")) and model.get("other_conditions") is False
+        record["fp_pos"] = model.get("fp_pos")
         record["peak_index"] = model.get("peak_index")
         symbol = 2 * case["code_len"] * case["spread"]
         record["sfd_ok"] = abs(model.get("rmarker", -symbol) - float(truth["peak_sample"])) < symbol / 2
@@ -335,6 +344,9 @@ def target_check(records, kind, target, lines):
     if kind in ATTACKS:
         alone = sum(bool(r.get("valid") and r.get("short_only")) for r in group)
         lines.append(f"  {alone} of the {len(group)} raised INCONSISTENT through the STS power per pulse alone, "
+                     f"in the model")
+        coherence = sum(bool(r.get("valid") and r.get("coherence_only")) for r in group)
+        lines.append(f"  {coherence} of the {len(group)} raised INCONSISTENT through the coherence test alone, "
                      f"in the model")
     if kind in RANGED:
         alarms = sum(bool(r.get("valid") and r.get("inconsistent")) for r in group)
@@ -669,6 +681,7 @@ def summarise(records, args):
             target_check(records, "nokey", NOKEY_TARGET, lines),
             target_check(records, "boost", BOOST_TARGET, lines),
             target_check(records, "boost4", BOOST_TARGET, lines),
+            target_check(records, "stsonly", EARLY_TARGET, lines),
             latency_check(records, lines),
             cir_property(records, lines),
             noise_property(records, lines),
@@ -692,7 +705,8 @@ def summarise(records, args):
         lines.append(f"{kind} error over {len(values)} results [{scope(errors)}]: mean {values.mean():.3f} ns, "
                      f"rms {np.sqrt(np.mean(values ** 2)):.3f} ns, 95th percentile of |error| "
                      f"{np.percentile(np.abs(values), 95):.3f} ns")
-    for kind, what in (("early", "early energy"), ("boost", "boosted STS"), ("boost4", "boosted STS, four segments")):
+    for kind, what in (("early", "early energy"), ("boost", "boosted STS"), ("boost4", "boosted STS, four segments"),
+                       ("stsonly", "early energy in the STS only")):
         attacked = [r for r in records if r["kind"] == kind and r.get("error_ns") is not None]
         if not attacked:
             continue
@@ -708,6 +722,11 @@ def summarise(records, args):
             lines.append(f"  {len(fooled)} of them report a consistent first path more than 1 ns early, "
                          f"advance of the copy {min(r['early_advance_ns'] for r in fooled):.1f} to "
                          f"{max(r['early_advance_ns'] for r in fooled):.1f} ns")
+        consistent = [r for r in attacked if not judge(r)]
+        near = sum(abs(r["error_ns"]) <= 1.0 for r in consistent)
+        late = sum(r["error_ns"] > 1.0 for r in consistent)
+        lines.append(f"  consistent first path: {len(fooled)} more than 1 ns early, {near} within 1 ns of the truth, "
+                     f"{late} more than 1 ns late")
     for kind in RANGED:
         miss_classes(records, lines, kind)
     print_misses(records, lines)
