@@ -157,24 +157,23 @@ confirms on noise alone.
 Consistency flag
 ----------------
 
-The consistency test compares the STS power per pulse at ``WIN_PRE`` with the
-preamble power per pulse at the preamble first path. A sender that makes its
-STS pulses much stronger per pulse than its copy of the preamble sets both
-powers itself. In the case of design review 53 (a preamble copy 20 taps ahead
-and 6 dB under the true path, its own polarities at about 3.3 times the noise
-per pulse during a 1,024-pulse STS) one tooth of its residue, which repeats
-every 16 taps, lands at ``WIN_PRE`` above the threshold while the earlier
-teeth stay under it, and the packet reports a consistent first path at the
-copy. The boosted-STS run of the accuracy runs document, with the copy 10 to
-25 ns ahead, measures this in 138 of 1,000 packets (13.8%, model engine), and
-the review's Monte Carlo gave 14.9% to 15.9%.
-A reference taken from the STS samples themselves, such as the incoherent
-energy at the taps around ``WIN_PRE``, would catch it and is not built.
+Early energy that is present only during the STS, with no copy of the
+preamble, raises ``INCONSISTENT`` in 105 of 1,000 packets of the STS-only
+population of the accuracy runs (``make accuracy ACC_ENGINE=model
+ACC_KINDS=stsonly``), against the 99% that use case 2 asks for. Its residue
+mostly stays under the threshold, so the search finds the true path where the
+preamble predicts it and no condition of the rule is met. No packet of the run
+reports a consistent first path more than 1 ns early. A test that flags
+pulse-aligned energy which no tap of the STS CIR accounts for, by comparing
+the pulse energy of each phase with the CIR power of its taps, would catch it
+and is not built.
 
-Early energy without a copy of the preamble that arrives within
-``CONS_TAPS`` taps of the true path leaves a residue that looks like a weak
-genuine path, and it can move the first path ahead by up to ``CONS_TAPS``
-taps. No population of the accuracy runs places early energy that close.
+The coherence test passes the residue of a single early path with a
+probability of ``erfc(2)`` (0.47%) per tested tap, because a path of fixed
+phase leaves a residue with one degree of freedom. The boosted-STS
+populations therefore meet 99% with little margin (991 of 1,000 with one
+segment and 996 of 1,000 with four), and two packets of the first report a
+consistent first path 10.3 and 20.4 ns early.
 
 The pass count of a preamble pass is decided when its first tap reaches
 ``cuwb_fp``, while ``cuwb_sfd`` admits a pass by the start of its block. A
@@ -289,5 +288,5 @@ testbenches test for X with a reduction XOR.
 
 Release 1.0 is not declared. ``make pnr`` does not pass for every unit and
 piece, use case 1 misses its target at 0 ppm by one packet and at 40 ppm,
-use case 2 misses at 40 ppm and against a sender with a boosted STS, the
+use case 2 misses at 40 ppm and against early energy in the STS alone, the
 carrier tracking redesign is not built, and three top-level cases fail.

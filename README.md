@@ -42,7 +42,8 @@ APB4 register port with an interrupt.
   threshold from noise and peak, parallel search back with a run rule,
   sub-tap interpolation to 1/64 tap with a programmable edge curvature, STS
   against preamble consistency flag (position, power and power per pulse
-  against the preamble), quality figure and a 40-bit timestamp.
+  against the preamble, and STS power against the pulse energy of its tap),
+  quality figure and a 40-bit timestamp.
 - Registers: APB4 map with configuration shadowed at START, events and
   interrupt, counters and a CIR readout window. The C header is
   `sw/cuwb_regs.h`.
@@ -87,7 +88,7 @@ the RTL on every top-level case.
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
 | Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency test as before it; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
-| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; early energy whose STS pulses are 30 dB stronger than its preamble copy 855 of 1,000 (85.50%, **miss**); model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost` |
+| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; early energy whose STS pulses are 30 dB stronger than its preamble copy 991 of 1,000 (99.10%), with four segments and 36 dB 996 of 1,000 (99.60%); early energy present only during the STS 105 of 1,000 (10.50%, **miss**, none of the rest more than 1 ns early); model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost4`, `make accuracy ACC_ENGINE=model ACC_KINDS=stsonly` |
 | Use case 2 at up to 40 ppm | noise only 775 of 791, early energy (0 to 6 dB below the strongest path) 767 of 789, model engine, before the per-pulse consistency test, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
 | Use case 3 at up to 40 ppm | interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
 | Use case 4, result latency | worst 794 cycles over the 41 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
@@ -120,8 +121,8 @@ gives the detail of each entry.
 - The carrier loop's last command can act up to 68 chips into segment 0 (design review 21), because the match can follow the block's command cycle.
 - The carrier loop's residual and the alias check's wrong-turn rate come from block-level simulation only.
 - A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE` and then always `INCONSISTENT`, because the consistency test has no preamble level; every 32-symbol preamble of code length 31 and spread 4 ends so.
-- A sender whose STS pulses are much stronger per pulse than its copy of the preamble passes the consistency test in 138 of 1,000 packets of the boosted-STS population (design review 53), because the reference comes from the preamble, not from the STS samples.
-- Early energy without a copy of the preamble within `CONS_TAPS` taps of the true path can move the first path ahead by up to `CONS_TAPS` taps, because its residue looks like a weak genuine path.
+- Early energy present only during the STS raises `INCONSISTENT` in 105 of 1,000 packets against the 99% of use case 2, because a residue under the threshold leaves the true path as a consistent result; no packet reports a first path more than 1 ns early.
+- A single early path passes the coherence test with a probability of 0.47% per tested tap, so the boosted-STS populations pass 99% with little margin (991 and 996 of 1,000).
 - A preamble pass admitted just before an SFD timeout is counted in the next preamble CIR, which makes the per-pulse test up to 6 dB more lenient, because the pass count is taken where the pass reaches the first-path unit.
 - The register proof does not cover an APB access cut by a reset, because its requester never skips a setup cycle; top-level cases and an assertion do.
 - With an SFD shorter than 6 symbols and a code of 64 or more elements the last block before the SFD can be lost (design review 33), because its pass ends after the match.
@@ -147,4 +148,4 @@ gives the detail of each entry.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
 - `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (an earlier revision took 4,222 s on 2 cores), and on 8 cores it took 39 minutes while layouts ran beside it, because the machine was shared with the layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
-- Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against a boosted STS, and three top-level cases fail.
+- Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against early energy in the STS alone, and three top-level cases fail.
