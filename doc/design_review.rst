@@ -286,8 +286,8 @@ the last column names the test or run that covers it or says that none does.
    * - 53
      - A sender copies the preamble 20 taps ahead of the true path, 6 dB under it, and sends its own random polarities at that delay during the STS at about 3.3 times the noise per pulse (1,024 pulses, ``WIN_PRE`` 32). Its residue repeats every 16 taps. When the teeth at taps 0 and 16 stay under the threshold and the one at 32 crosses it, the first path lies at ``WIN_PRE`` with STS power per pulse above the preamble copy's, and 15% of such packets report a consistent first path 20 taps early.
      - high
-     - None yet. The test compares two powers that the sender sets apart. A reference taken from the STS samples themselves, such as the incoherent energy at the taps around ``WIN_PRE`` against the coherent power there, would catch it and is not built. The scope of the flag in the first-path chapter and in the interface now excludes such senders, and the README lists the case.
-     - The review's Monte Carlo (14.9% to 15.9% of packets pass), and the boosted-STS population of the accuracy runs (``make accuracy ACC_ENGINE=model ACC_KINDS=boost``, 138 of 1,000 pass)
+     - ``cuwb_sts_corr`` sums the energy of the samples of taps 0 to 15 over the packet, and ``cuwb_fp`` sets ``INCONSISTENT`` when the STS power of the first path is less than eight times the energy of its pulse phase (coherence test, rows 56 to 61).
+     - The review's Monte Carlo (14.9% to 15.9% of packets pass without the coherence test). Boosted-STS populations of the accuracy runs with the coherence test: one segment 991 of 1,000 flagged (``make accuracy ACC_ENGINE=model ACC_KINDS=boost``, 138 passed without it), four segments 996 of 1,000 (``ACC_KINDS=boost4``). Top-level cases ``los_l127_d4_spoof_boost_seg1``, ``los_l127_d4_spoof_boost_seg4`` and ``los_l127_d4_spoof_boost_seg4_noncoh`` (``make test-top``) fail without the test
    * - 54
      - The chapter took the residue power as exponential and gave ``exp(-63)`` for reaching ``CONS_PRE``. A residue of real random polarities times a path of fixed phase is chi-square with one degree of freedom.
      - low
@@ -322,7 +322,7 @@ the last column names the test or run that covers it or says that none does.
      - A tone that the notch leaves 20 dB above the signal per sample raises ``E`` above the CIR noise floor. At 18 dB first-path SNR the review's Monte Carlo flagged 156 of 478 packets with a first path by this test alone, about none at 14 dB or less.
      - low
      - None. The measured notch suppression is at least 40.7 dB, which leaves no effect. The chapter states the limit.
-     - The interferer population of the accuracy runs has not been run with the test
+     - A sample of 500 packets of the interferer population and 500 of the saturation population, run through the model outside ``make``, had no packet flagged by the coherence test alone; the full populations have not been run with the test
    * - 61
      - Taking ``Ef`` after the divider would delay ``done``, the 35-bit accumulation breaks the rule of one 24-bit add per stage, and ``o_energy`` is 560 wires between two layout rows.
      - low
