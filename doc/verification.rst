@@ -34,10 +34,10 @@ with ``N passed, N failed``.
      - every block CIR lag with its cycle, detection, confirmation, qualification, block starts, SFD timeout, abort, re-arm and reset in traffic
    * - ``cuwb_sts_corr``
      - ``make test-unit-sts_corr``
-     - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse
+     - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse, and the pulse energy in every cycle from the last hand-off to the next arm, cleared by reset, arm and abort, up to its largest value over four segments of 131,072 chips
    * - ``cuwb_fp``
      - ``make test-unit-fp``
-     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only, the STS power per pulse against the preamble's on both sides of ``CONS_PRE`` and within 0.1 octave of it, with both combining modes, random preamble codes and a pass count restarted by an SFD timeout
+     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only, the STS power per pulse against the preamble's on both sides of ``CONS_PRE`` and within 0.1 octave of it, with both combining modes, random preamble codes, a pass count restarted by an SFD timeout, and the coherence test decided both ways by one step of ``LG`` from its limit, with the other energies on the opposite side
    * - Register header
      - part of ``make test-top``
      - ``sw/cuwb_regs.h`` against the register map and against values read back through APB
@@ -162,6 +162,17 @@ from the key unit's words. In both the residue in the STS CIR lies within
 pulse against the preamble raises INCONSISTENT. The seed of each is the first
 from 3118 up at which the model sets the flag through that condition alone,
 3119 and 3121.
+
+Three cases hold the flag to the coherence test, each with a copy of the
+preamble and SFD 18 ns ahead of a line-of-sight path of code length 127,
+spread 4, 6 dB under it, and STS pulses of their own raised so that the
+residue reaches the level that the copy predicts (``early_sts_db``).
+``los_l127_d4_spoof_boost_seg1`` has one segment and 30.1 dB,
+``los_l127_d4_spoof_boost_seg4`` and ``los_l127_d4_spoof_boost_seg4_noncoh``
+four segments and 36.1 dB, the second of them reporting the non-coherent
+sum. Their seeds were chosen so that the rules without the coherence test
+report a consistent first path about 18 ns early (``RES_FLAGS`` 0x101, 0xF01
+and 0x109), and only the coherence test raises INCONSISTENT.
 
 Random packets
 --------------
@@ -392,7 +403,7 @@ run through the same testbench.
      - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``, ``los_l31_d4_roll05_win_first``, ``los_l31_d4_roll05_win_last``
      - model, truth
    * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``, ``CONS_PRE``
-     - ``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``, ``los_l31_d3_sts_nokey``, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases, ``los_l31_d4_sts_absent`` (no STS pulse, so no first path)
+     - ``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``, ``los_l31_d3_sts_nokey``, the three ``los_l127_d4_spoof_boost_*`` cases, ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases, ``los_l31_d4_sts_absent`` (no STS pulse, so no first path)
      - model, ``expect_no_fp``, ``expect_inconsistent``
    * - Timestamp with the aligner fraction, quality figure
      - every case, both ``ts_frac`` cases
@@ -1083,7 +1094,8 @@ Not yet run
 
 At the top level, early energy and an STS without the key run in
 ``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``,
-``los_l31_d3_sts_nokey`` and eight packets of ``make accuracy-ci``. Their
+``los_l31_d3_sts_nokey``, the three ``los_l127_d4_spoof_boost_*`` cases and
+eight packets of ``make accuracy-ci``. Their
 detection rates are measured only by ``make accuracy``.
 
 ``los_l31_d4_seg1`` is the only case run at gate level. The reduced sizes of

@@ -82,11 +82,11 @@ the RTL on every top-level case.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Lint, elaboration | clean, one reasoned waiver | clean | `make lint`, `make elab` |
-| Top-level cases | 123 of 126 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
+| Top-level cases | 126 of 129 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
 | SFD timeout corner case over case seeds 31001 to 31050 | `los_l31_d4_sfd_timeout`, `los_l31_d4_decoy_sfd_timeout200` and `los_l31_d4_decoy_pre_loss` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50; `los_l31_d4_sfd_timeout` and `los_l31_d4_ppm_p3_sfd_timeout` rerun on this revision, the other two on the revision before the per-pulse consistency test | all pass | `make test-seeds` |
-| Unit testbenches | acq 2,225,007, sts_corr 870,105, fp 1,123,360 checks, none failed | all pass | `make test-unit` |
+| Unit testbenches | acq 2,225,007, sts_corr 2,956,170, fp 1,412,329 checks, none failed | all pass | `make test-unit` |
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
-| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency test as before it; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
+| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency and coherence tests as before them; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
 | Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; early energy whose STS pulses are 30 dB stronger than its preamble copy 991 of 1,000 (99.10%), with four segments and 36 dB 996 of 1,000 (99.60%); early energy present only during the STS 105 of 1,000 (10.50%, **miss**, none of the rest more than 1 ns early); model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost4`, `make accuracy ACC_ENGINE=model ACC_KINDS=stsonly` |
 | Use case 2 at up to 40 ppm | noise only 775 of 791, early energy (0 to 6 dB below the strongest path) 767 of 789, model engine, before the per-pulse consistency test, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
