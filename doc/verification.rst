@@ -608,13 +608,13 @@ cover point is unhit and not listed below. Test failures are reported by
      - Result
      - Target
    * - Lines in ``rtl/``
-     - 990 of 1,091 points (90.74%)
+     - 1,072 of 1,187 points (90.31%)
      - 90%
    * - Branches in ``rtl/``
-     - 1,329 of 1,344 points (98.88%)
+     - 1,390 of 1,406 points (98.86%)
      - 90%
    * - Cover points
-     - 40 of 40 hit
+     - 41 of 41 hit
      - all hit or listed
 
 Cover points

@@ -94,7 +94,7 @@ the RTL on every top-level case.
 | Use case 4, result latency | worst 794 cycles over the 41 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
 | Noise estimate on white noise | KS 0.0250 over 1,000 RTL packets, 0.0267 over 994 model packets at 0 ppm | KS under the limit of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=rtl ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | First-path error at the window edges | within 0.05 ns on tap 0 and tap 255, also with a second pulse shape | 0.3 ns | `make test-top` |
-| Coverage | lines 1,048 of 1,160 (90.34%), branches 1,365 of 1,382 (98.77%), 40 of 40 cover points | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 1,072 of 1,187 (90.31%), branches 1,390 of 1,406 (98.86%), 41 of 41 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Synthesis | whole block at full size, 1,104,921 cells, setup met at WC (+400.1 ps) and BC (+931.0 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
