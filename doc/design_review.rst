@@ -8,8 +8,9 @@ design of acquisition under offset, a fourth (rows 24 to 26) against the
 confirmation with its own factor, rows 27 to 34 against the preamble first
 path, rows 35 to 40 against the SFD matcher and rows 41 to 52 against
 the SFD decision on the preamble reference with its preamble-loss exit, and
-the rows from 53 on against the consistency test of the STS power per pulse
-against the preamble. Every case below held. The fix column
+rows 53 to 55 against the consistency test of the STS power per pulse
+against the preamble, and the rows from 56 on against the coherence test of
+the first path against the pulse energy. Every case below held. The fix column
 gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
@@ -285,8 +286,8 @@ the last column names the test or run that covers it or says that none does.
    * - 53
      - A sender copies the preamble 20 taps ahead of the true path, 6 dB under it, and sends its own random polarities at that delay during the STS at about 3.3 times the noise per pulse (1,024 pulses, ``WIN_PRE`` 32). Its residue repeats every 16 taps. When the teeth at taps 0 and 16 stay under the threshold and the one at 32 crosses it, the first path lies at ``WIN_PRE`` with STS power per pulse above the preamble copy's, and 15% of such packets report a consistent first path 20 taps early.
      - high
-     - None yet. The test compares two powers that the sender sets apart. A reference taken from the STS samples themselves, such as the incoherent energy at the taps around ``WIN_PRE`` against the coherent power there, would catch it and is not built. The scope of the flag in the first-path chapter and in the interface now excludes such senders, and the README lists the case.
-     - The review's Monte Carlo (14.9% to 15.9% of packets pass), and the boosted-STS population of the accuracy runs (``make accuracy ACC_ENGINE=model ACC_KINDS=boost``, 138 of 1,000 pass)
+     - ``cuwb_sts_corr`` sums the energy of the samples of taps 0 to 15 over the packet, and ``cuwb_fp`` sets ``INCONSISTENT`` when the STS power of the first path is less than eight times the energy of its pulse phase (coherence test, rows 56 to 61).
+     - The review's Monte Carlo (14.9% to 15.9% of packets pass without the coherence test). Boosted-STS populations of the accuracy runs with the coherence test: one segment 991 of 1,000 flagged (``make accuracy ACC_ENGINE=model ACC_KINDS=boost``, 138 passed without it), four segments 996 of 1,000 (``ACC_KINDS=boost4``). Top-level cases ``los_l127_d4_spoof_boost_seg1``, ``los_l127_d4_spoof_boost_seg4`` and ``los_l127_d4_spoof_boost_seg4_noncoh`` (``make test-top``) fail without the test
    * - 54
      - The chapter took the residue power as exponential and gave ``exp(-63)`` for reaching ``CONS_PRE``. A residue of real random polarities times a path of fixed phase is chi-square with one degree of freedom.
      - low
@@ -297,3 +298,33 @@ the last column names the test or run that covers it or says that none does.
      - low
      - The chapter states the assumption and how much ``CONS_PRE`` must be raised for another ratio.
      - Text only
+   * - 56
+     - The coherence test took the energy of tap ``fp_tap mod 16``, the tap after interpolation, while ``fp_pow`` is the power of the search's tap ``j``. For a path just ahead of a tap ``fp_tap`` is ``j - 1``, whose pulse phase holds 0.3 to 0.9 of the energy at ``j``, so the limit fell from 8 to about 2.4 to 7. In the review's Monte Carlo 45 of 4,000 boosted packets passed at ``WIN_PRE`` 32 and 93 of 4,000 at ``WIN_PRE`` 8, against 10 and 16 with ``j``.
+     - high
+     - ``Ef`` is element ``j mod 16``. ``j`` is known before the divider runs, so ``done`` stays in cycle 58.
+     - ``make test-unit-fp`` draws the element of ``j`` near the limit and other elements on the other side; with ``Ef`` taken at ``fp_tap`` in a copy of the RTL it fails 287 checks. Boosted-STS populations of the accuracy runs (see row 53)
+   * - 57
+     - The chapter gave ``exp(-8)`` as the probability that uncorrelated energy passes. A single path of fixed phase leaves a residue with one degree of freedom, which passes with ``erfc(2)``, 0.47%, per tested tap.
+     - medium
+     - The chapter gives ``erfc(2)`` and leaves the per-packet figure to the accuracy runs.
+     - Text only; the per-packet figures are those of row 53
+   * - 58
+     - The interface paragraph promised 99% for early energy with and without a preamble copy, although no run had measured the rule, no population covers energy near the true path without a copy, and the energy is that of the tap's pulse phase, not of the tap's own samples.
+     - medium
+     - The paragraph names the energy of the pulse phase and points to the scope of the chapter, which names the measured populations and says that the near case is not measured.
+     - Text only; the populations of row 53
+   * - 59
+     - Taps from 16 on also correlate up to 240 samples after the last pulse of each segment, which ``E`` never counts. A spike placed there builds teeth at ``WIN_PRE`` with nothing earlier and leaves ``E`` unchanged.
+     - low
+     - None. The spike must exceed the noise per sample by ``8 * S * Np`` (39 dB at 1,024 pulses), which the 8-bit ADC does not hold at the AGC target. The chapter states the limit.
+     - None
+   * - 60
+     - A tone that the notch leaves 20 dB above the signal per sample raises ``E`` above the CIR noise floor. At 18 dB first-path SNR the review's Monte Carlo flagged 156 of 478 packets with a first path by this test alone, about none at 14 dB or less.
+     - low
+     - None. The measured notch suppression is at least 40.7 dB, which leaves no effect. The chapter states the limit.
+     - A sample of 500 packets of the interferer population and 500 of the saturation population, run through the model outside ``make``, had no packet flagged by the coherence test alone; the full populations have not been run with the test
+   * - 61
+     - Taking ``Ef`` after the divider would delay ``done``, the 35-bit accumulation breaks the rule of one 24-bit add per stage, and ``o_energy`` is 560 wires between two layout rows.
+     - low
+     - ``Ef`` is selected by ``j`` in cycle 52 and ``done`` stays in cycle 58. Each energy is a 24-bit add with a carry in one stage and an 11-bit increment in the next. The wires stay.
+     - ``make test-unit-fp`` checks ``done`` in cycle 58, ``make test-unit-sts_corr`` every energy bit-exactly, and the layout rows ``cuwb_sts_corr`` and ``cuwb_fp`` time the stages

@@ -65,6 +65,10 @@ Ports
      - in
      - 1 bit
      - the STS pass carries the non-coherent sum (``o_res.noncoh`` of ``cuwb_seg_comb``), read with the first STS tap
+   * - ``i_sts_energy``
+     - in
+     - ``sts_energy_t``
+     - pulse energy ``E[0..15]`` of taps 0 to 15 (``o_energy`` of ``cuwb_sts_corr``), final before the first STS tap
    * - ``o_pre_fp``
      - out
      - ``pre_fp_t``
@@ -382,15 +386,53 @@ Consistency
       Lsts = LG(w) - 2*LC(S * Np)              for the coherent sum (i_noncoh low)
       Lsts = LG(w) - 2*LC(Np) - LC(S)          for the non-coherent sum
 
+   The coherence of the first path compares its STS power with the energy
+   that the samples of the same pulse phase carry without correlation.
+   ``Ef`` is element ``j mod 16`` of ``i_sts_energy``, with ``j`` the
+   first-path tap of the search, whose power is ``fp_pow``. For ``j`` from 16
+   on, ``E[j mod 16]`` covers the pulses of each segment moved by
+   ``floor(j / 16)`` pulse periods, which changes a sum of at least 1,024
+   pulses per segment by at most 15 of them. ``COH_MIN`` is 192, a fixed
+   constant.
+
    All terms are signed. ``inconsistent`` is set when any of these holds:
 
    * ``no_fp`` is set;
    * ``pre_none`` is set;
    * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``;
-   * ``Lsts + 2*CONS_PRE < Lpre``.
+   * ``Lsts + 2*CONS_PRE < Lpre``;
+   * ``LG(fp_pow) < LG(pack(Ef)) + COH_MIN``.
 
-   ``i_noncoh`` is taken with the first tap of the STS pass.
+   ``i_noncoh`` is taken with the first tap of the STS pass, and
+   ``i_sts_energy`` with the first tap or later.
+
+   Why the coherence test holds. For a path of amplitude ``a`` per sample at
+   a tap whose other signal and noise have power ``v`` per sample, with
+   ``n`` pulses summed coherently, the tap power is about ``n^2 * a^2 + n *
+   v`` and the energy ``n * (a^2 + v)``, so their ratio is about one plus the
+   SNR of the tap after correlation. Energy whose polarities are independent
+   of the key unit's words, at any power, gives a tap power with the energy
+   as its mean. For noise that power is exponentially distributed. For a
+   single path of fixed phase it is the square of one Gaussian component,
+   which exceeds eight times its mean with a probability of
+   ``erfc(2)``, 0.47%, per tested tap. ``COH_MIN`` is three octaves of
+   ``LG``. A first path at 15 dB SNR in the coherent sum has a ratio of about
+   32 and passes unless its noise takes away more than half its amplitude.
+   With the non-coherent sum the ratio of a genuine path is about one plus
+   its SNR in one segment, and at that SNR the threshold usually loses the
+   path first. The phase of each later segment is estimated from the
+   strongest taps of the same CIR, so where those taps are residue the
+   coherent sum of ``S`` segments can be aligned at the tested tap and its
+   power is then larger than the single-segment law says.
+
+   ``E`` covers the samples that the first 16 taps correlate. Taps from 16 on
+   also correlate up to 240 samples after the last pulse of a segment, which
+   ``E`` does not see. Energy placed only there would have to exceed the
+   noise per sample by ``8 * S * Np`` (39 dB at 1,024 pulses) to pass, more
+   than the 8-bit ADC holds at the AGC target. A tone that the notch leaves
+   more than about 17 dB above the signal per sample raises ``E`` more than
+   the noise floor of the CIR, and then flags genuine packets.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
@@ -398,20 +440,22 @@ Consistency
 
    * early energy whose STS pulses are uncorrelated with the key unit's
      polarities, at any power relative to the true path, more than
-     ``CONS_TAPS`` taps ahead of it, that either carries no copy of the
-     preamble or carries one at the same power per pulse as its STS pulses;
+     ``CONS_TAPS`` taps ahead of it, that carries a copy of the preamble at
+     the same power per pulse as its STS pulses;
    * a packet whose STS does not match the key unit's polarities, sent at the
-     same power per pulse as its preamble.
+     same power per pulse as its preamble;
+   * a sender that sends its STS pulses, uncorrelated with the key unit's
+     polarities, much stronger per pulse than its copy of the preamble, so
+     that one tooth of their residue, which repeats every 16 taps, reaches
+     the level that the preamble copy predicts at ``WIN_PRE``, with one
+     segment or with four.
 
-   Two cases are outside that scope. A sender that makes its STS pulses much
-   stronger per pulse than its copy of the preamble can bring one tooth of
-   its residue, which repeats every 16 taps, to the level that the preamble
-   copy predicts at ``WIN_PRE`` while the earlier teeth stay under the
-   threshold. Early energy without a copy of the preamble that arrives within
-   ``CONS_TAPS`` taps of the true path leaves a residue that looks like a
-   weak genuine path, and it can move the first path ahead by up to
-   ``CONS_TAPS`` taps when its residue lies between the threshold and
-   ``256/CONS_POW`` times the power at ``WIN_PRE``.
+   Early energy that carries no copy of the preamble and is present only
+   during the STS is outside that scope. The preamble first path then lies
+   at the true path, and where the residue stays under the threshold the
+   packet reports the true path without the flag. Where the residue becomes
+   the first path, the coherence test rejects it except with the probability
+   above, also within ``CONS_TAPS`` taps of the true path.
 
    The rule assumes that the transmitter sends preamble and STS pulses at the
    same amplitude. For a peer that sends its preamble ``r`` dB above its STS
@@ -561,6 +605,9 @@ The level ``Lpre`` of the consistency rule is formed from ``pre_pow`` and
 ``pre_n`` in the cycles after the freeze and is complete in cycle ``M + 12``.
 An STS pass must therefore have its ``done`` in cycle ``M + 13`` or later,
 which always holds in the block, where the STS pass starts long after the match.
+
+The coherence test selects ``Ef`` by the search's first-path tap in cycle 52
+of the STS pass and converts it with its own pack and log stages.
 
 Arm and abort
 -------------
