@@ -15,10 +15,9 @@ module per unit named ``cuwb_<unit>$cuwb_top.u_<unit>``. The flow's default of
 keeping every module above 1,000 gates makes Yosys 0.69 crash in ``opt_clean``,
 and a flat run of the block did not finish technology mapping in 1 h 53 min.
 
-The figures below are from ``make synth`` on 8a97981, whose RTL and
-constraints are those of this revision. The run took 2 h 04 min on the
-shared machine. Yosys took 1 h 46 min at 3.4 GB peak, most of it in ABC, and
-timing took about 8 min per corner at 4.1 GB.
+The figures below are from ``make synth`` on this revision's RTL and
+constraints. The run took 1 h 19 min on the shared machine, while layouts and
+tests ran beside it, most of it in ABC.
 
 Slack is from the netlist before placement, with ideal clocks and no wires,
 against the port timing of section Layout runs of the architecture chapter.
@@ -44,28 +43,28 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - BC setup (ps)
      - BC hold (ps)
    * - cuwb_fe
-     - 65,127
-     - 10,100
+     - 65,185
+     - 10,109
      - 5,052
-     - 549.8
+     - 551.1
      - 40.9
-     - 1,111.1
+     - 1,109.6
      - **-15.8**
    * - cuwb_acq
-     - 467,024
-     - 64,408
-     - 74,869
-     - 400.1
+     - 466,821
+     - 64,253
+     - 74,877
+     - 360.1
      - 53.8
-     - 1,226.5
+     - 1,208.1
      - 16.7
    * - cuwb_sfd
-     - 61,935
-     - 10,309
+     - 62,042
+     - 10,349
      - 6,732
-     - 584.9
+     - 599.9
      - 53.8
-     - 976.9
+     - 1,009.4
      - **-1.2**
    * - cuwb_sts_feed
      - 5,512
@@ -76,56 +75,56 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 1,053.2
      - 17.2
    * - cuwb_sts_corr
-     - 206,656
-     - 25,692
-     - 27,443
-     - 1,008.2
-     - 53.8
+     - 208,906
+     - 26,254
+     - 28,524
+     - 945.7
+     - 55.0
      - 1,407.4
-     - 16.7
+     - 17.2
    * - cuwb_seg_comb
-     - 72,340
-     - 11,281
+     - 72,941
+     - 11,360
      - 8,851
-     - 624.3
+     - 675.9
      - 35.0
-     - 1,002.1
+     - 1,028.4
      - **-18.5**
    * - cuwb_fp
-     - 213,313
+     - 214,107
      - 25,049
-     - 13,707
-     - 668.9
+     - 13,862
+     - 699.7
      - 53.8
-     - 1,346.8
+     - 1,364.4
      - 16.7
    * - cuwb_csr
-     - 13,014
-     - 1,854
+     - 12,793
+     - 1,813
      - 2,326
-     - 595.3
+     - 581.6
      - 55.0
-     - 931.0
+     - 927.4
      - 17.2
    * - cuwb_top
-     - 1,104,921
-     - 149,443
-     - 139,844
-     - 400.1
+     - 1,108,307
+     - 149,937
+     - 141,088
+     - 360.1
      - 35.0
-     - 931.0
+     - 927.4
      - **-18.5**
 
 The whole block meets setup at both corners. Its worst path at WC runs from
-the write position of the ``cuwb_acq`` controller (``u_ctl.o_wr_pos``) to a
-bank of the symbol fold (``u_fold``). The paths between units are those
+a lane request of the ``cuwb_acq`` correlator (``u_corr.lane_req``) to its
+drain register (``u_corr.drain_r``). The paths between units are those
 launched by a flop or macro that enter a unit through one of its input pins
-(32,955 endpoints). For each receiving unit the table below gives the worst
+(33,977 endpoints). For each receiving unit the table below gives the worst
 of them, and every one meets setup and hold at both corners. The worst setup
-path at WC runs from ``u_align.o_smp`` in ``cuwb_fe`` to ``u_nco.cmd_inc_r``
-in ``cuwb_acq``. The worst hold path at BC runs from the CIR page register of
-``cuwb_csr`` (``u_regs.cir_page_r``) to the read enable of the CIR RAM of
-``cuwb_sfd``.
+path at WC runs from the pass confirmation of the ``cuwb_acq`` controller
+(``u_ctl.o_pass_confirmed``) to ``u_match.f1_down_r`` in ``cuwb_sfd``. The
+worst hold path at BC runs from the CIR page register of ``cuwb_csr``
+(``u_regs.cir_page_r``) to the read enable of the CIR RAM of ``cuwb_sfd``.
 
 .. list-table::
    :header-rows: 1
@@ -136,44 +135,44 @@ in ``cuwb_acq``. The worst hold path at BC runs from the CIR page register of
      - BC setup (ps)
      - BC hold (ps)
    * - cuwb_fe
-     - 647.2
+     - 694.7
      - 54.9
-     - 1,344.1
+     - 1,373.2
      - 17.1
    * - cuwb_acq
-     - 650.4
+     - 678.8
      - 56.2
-     - 1,357.1
+     - 1,370.2
      - 17.7
    * - cuwb_sfd
-     - 670.8
-     - 56.5
-     - 1,358.0
-     - 9.4
+     - 610.6
+     - 57.7
+     - 1,328.0
+     - 14.3
    * - cuwb_sts_feed
      - 969.5
-     - 97.0
+     - 99.3
      - 1,376.8
-     - 37.5
+     - 38.4
    * - cuwb_sts_corr
      - 1,008.2
      - 59.9
      - 1,407.4
      - 19.3
    * - cuwb_seg_comb
-     - 676.4
-     - 55.2
-     - 1,350.4
-     - 17.3
+     - 731.8
+     - 57.1
+     - 1,382.1
+     - 18.0
    * - cuwb_fp
-     - 930.5
+     - 879.7
      - 55.0
-     - 1,474.7
+     - 1,455.5
      - 17.2
    * - cuwb_csr
-     - 1,395.7
+     - 1,408.1
      - 55.0
-     - 1,699.3
+     - 1,710.0
      - 17.2
 
 A unit can also be synthesized alone (``make synth SYN_DESIGN=cuwb_<unit>``),

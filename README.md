@@ -97,7 +97,7 @@ the RTL on every top-level case.
 | Coverage | lines 1,072 of 1,187 (90.31%), branches 1,390 of 1,406 (98.86%), 41 of 41 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Synthesis | whole block at full size, 1,104,921 cells, setup met at WC (+400.1 ps) and BC (+931.0 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
+| Synthesis | whole block at full size, 1,108,307 cells, setup met at WC (+360.1 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of this revision's RTL | pass | `make gls-reset`, `make gls-top` |
 | Layout | 16 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr` and 14 pieces of `cuwb_fe`, `cuwb_acq` and `cuwb_seg_comb`); 10 rows not laid out, `cuwb_sfd` stopped out of memory in detailed routing (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | 2,332 s on 8 cores of a clean clone with an empty HOME, with layouts and synthesis running on the same machine (lint and elab 71 s, test 1,132 s, coverage 173 s, formal 147 s, mutants 793 s); not timed on 2 cores or on an idle machine on this revision (**miss** under that load) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
