@@ -437,7 +437,11 @@ current.
 
 The rows below are printed by ``make pnr-report``, each laid out on the
 revision in its last column, whose RTL of the row and constraints are those
-of this revision.
+of this revision. The rows of 05dab07 were laid out with the flow settings of
+this revision. The other rows come from earlier runs whose
+work folders are not kept, so a ``make pnr-report`` on this revision lists
+them as missing. Their RTL files and constraints are unchanged since, and
+they were laid out before the flow settings joined the sources of a row.
 
 .. list-table::
    :header-rows: 1
@@ -629,9 +633,75 @@ of this revision.
      - 0
      - 0
      - 1011432
+   * - ``cuwb_sfd``
+     - 62,030
+     - 8,814
+     - 0.43
+     - **-35.7**
+     - 60.8
+     - 693.1
+     - 17.2
+     - 0
+     - 0
+     - 05dab07
+   * - ``cuwb_acq_nco``
+     - 18,637
+     - 2,555
+     - 0.42
+     - 36.0
+     - 46.7
+     - 479.0
+     - 20.3
+     - 0
+     - 0
+     - 05dab07
+   * - ``cuwb_acq_peak``
+     - 14,468
+     - 1,988
+     - 0.42
+     - 144.8
+     - 58.3
+     - 751.1
+     - 25.9
+     - 0
+     - 0
+     - 05dab07
+   * - ``cuwb_seg_comb_rel``
+     - 7,876
+     - 1,170
+     - 0.45
+     - 290.6
+     - 56.5
+     - 812.7
+     - 6.7
+     - 0
+     - 0
+     - 05dab07
+   * - ``cuwb_seg_comb_strong``
+     - 14,170
+     - 1,992
+     - 0.42
+     - 785.4
+     - 75.3
+     - 1,047.9
+     - 26.0
+     - 0
+     - 0
+     - 05dab07
+   * - ``cuwb_seg_comb_cordic`` at IN_W 56
+     - 11,607
+     - 1,803
+     - 0.43
+     - 415.3
+     - 53.2
+     - 873.5
+     - 22.7
+     - 0
+     - 0
+     - 05dab07
 
 Every row in the table routes with no DRC violation and no unrouted net, and
-meets setup and hold at both corners. The rows of 1011432 were repaired with
+every row except ``cuwb_sfd`` meets setup and hold at both corners. The rows of 1011432 were repaired with
 the earlier hold margin of 10 ps, and their smallest margins are BC hold at
 output ports: 2.9 ps in ``cuwb_acq_ctl``, 3.8 ps in ``cuwb_fe_align`` and
 3.9 ps in ``cuwb_acq_corr``. With that margin ``cuwb_fe_blank_dc`` and
@@ -641,10 +711,17 @@ to 10 ps. Their rows above are second runs with the margin of 25 ps.
 ``cuwb_csr`` is laid out on the RTL that ends an APB access left open by a
 reset.
 
-``make pnr-report`` fails, because the other 10 rows have no routed layout
-at this revision: ``cuwb_sfd``, ``cuwb_sts_corr``, ``cuwb_fp``,
-``cuwb_fe_nbi_det``, ``cuwb_fe_nbi_cancel``, ``cuwb_seg_comb_strong``,
-``cuwb_seg_comb_cordic``, ``cuwb_seg_comb_rel``, ``cuwb_acq_nco`` and
-``cuwb_acq_peak``. The detailed route of ``cuwb_sfd`` (1011432, 62,030
-cells) was stopped by the operating system at 14.3 GB, 20% into its first
-pass, when the machine ran out of memory.
+``cuwb_sfd`` misses setup at WC by 35.7 ps on the path from the input port
+``i_acq_evt`` to ``u_match.f1_down_r``. The port delay leaves the input at
+744 ps, hold repair at the fast corner has put about 20 buffers (550 ps at
+WC) on that input, and a 24-bit ripple add follows it in the same cycle.
+Registering the event inside the unit before the add would remove the path
+and is not done.
+
+``make pnr-report`` fails on this revision, because ``cuwb_sfd`` misses setup
+and because 4 rows have no routed layout: ``cuwb_sts_corr`` and ``cuwb_fp``, whose runs on the
+RTL of this revision did not finish in the time, and ``cuwb_fe_nbi_det`` and
+``cuwb_fe_nbi_cancel``. The detailed route of
+``cuwb_sts_corr`` was stopped by the operating system twice at about 9 GB,
+when routes ran beside it on the machine, and the pieces of ``cuwb_fe`` were
+stopped with it to save memory.

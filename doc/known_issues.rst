@@ -260,11 +260,15 @@ search of ``cuwb_acq_peak`` compares 39-bit powers in one stage, and
 ``cuwb_fp`` compares nine kept block ends of 26 bits with the RMARKER in one
 stage at the SFD match.
 
-``make pnr-report`` fails, because 10 of the 26 rows of the block have no
-routed layout at this revision (section Layout runs of the architecture
-chapter names them). The detailed route of ``cuwb_sfd`` was stopped by the
-operating system at 14.3 GB, 20% into its first pass, when the machine ran
-out of memory. The 16 routed rows meet every check.
+``make pnr-report`` fails on this revision. ``cuwb_sfd`` routes with no DRC
+violation but misses setup at WC by 35.7 ps on the path from the input port
+``i_acq_evt`` through about 20 hold buffers into a 24-bit add that ends in
+``u_match.f1_down_r``. ``cuwb_sts_corr``, ``cuwb_fp``, ``cuwb_fe_nbi_det`` and
+``cuwb_fe_nbi_cancel`` have no routed layout on this revision, because their
+detailed routes were stopped out of memory or did not finish beside the other
+routes. The 16 rows of earlier revisions are not kept, so the report lists
+them as missing, although their RTL and constraints are unchanged (section
+Layout runs of the architecture chapter).
 
 The layout pieces of ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` leave
 out the wires between pieces and the cells of each unit's own module, so no
