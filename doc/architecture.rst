@@ -437,8 +437,8 @@ current.
 
 The rows below are printed by ``make pnr-report``, each laid out on the
 revision in its last column, whose RTL of the row and constraints are those
-of this revision. The rows of 05dab07 were laid out with the flow settings of
-this revision. The other rows come from earlier runs whose
+of this revision. The rows of 05dab07 and 5cba285 were laid out with the flow
+settings of this revision. The other rows come from earlier runs whose
 work folders are not kept, so a ``make pnr-report`` on this revision lists
 them as missing. Their RTL files and constraints are unchanged since, and
 they were laid out before the flow settings joined the sources of a row.
@@ -699,6 +699,17 @@ they were laid out before the flow settings joined the sources of a row.
      - 0
      - 0
      - 05dab07
+   * - ``cuwb_fp`` at SPAN 32 BINS 16
+     - 44,437
+     - 5,845
+     - 0.43
+     - 4.6
+     - 74.0
+     - 689.8
+     - 24.5
+     - 0
+     - 0
+     - 5cba285
 
 Every row in the table routes with no DRC violation and no unrouted net, and
 every row except ``cuwb_sfd`` meets setup and hold at both corners. The rows of 1011432 were repaired with
@@ -719,9 +730,9 @@ Registering the event inside the unit before the add would remove the path
 and is not done.
 
 ``make pnr-report`` fails on this revision, because ``cuwb_sfd`` misses setup
-and because 4 rows have no routed layout: ``cuwb_sts_corr`` and ``cuwb_fp``, whose runs on the
-RTL of this revision did not finish in the time, and ``cuwb_fe_nbi_det`` and
-``cuwb_fe_nbi_cancel``. The detailed route of
+and because 3 rows have no routed layout: ``cuwb_sts_corr``, whose run on
+the RTL of this revision did not finish in the time, and ``cuwb_fe_nbi_det``
+and ``cuwb_fe_nbi_cancel``. The detailed route of
 ``cuwb_sts_corr`` was stopped by the operating system twice at about 9 GB,
 when routes ran beside it on the machine, and the pieces of ``cuwb_fe`` were
 stopped with it to save memory.
