@@ -212,7 +212,7 @@ Gate-level simulation
 
 ``make gls-reset`` and ``make gls-top`` simulate the netlist of ``make
 synth`` (section Gate-level simulation of the verification plan). Both pass
-on the netlist of 8a97981 above.
+on the netlist above.
 
 .. list-table::
    :header-rows: 1
@@ -223,10 +223,10 @@ on the netlist of 8a97981 above.
      - Peak memory
    * - ``make gls-reset``
      - pass, 425 checks
-     - 2 min (Icarus compile 69 s, run 50 s)
-     - 6.0 GB, in the Icarus compile
+     - 2 min (Icarus compile 49 s, run 36 s)
+     - 6.3 GB, in the Icarus compile
    * - ``make gls-top``
      - pass, ``los_l31_d4_seg1`` with seed 1, 1,063 words equal to the
        model
-     - 22 min (simulation 195 s)
-     - 3.2 GB, in the Verilator build of ``cuwb_acq``
+     - 17 min (simulation 145 s)
+     - 3.3 GB, in the Verilator build of ``cuwb_acq``

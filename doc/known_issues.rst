@@ -243,12 +243,12 @@ change of ``SYSTIME_HI`` (2^25 cycles, 86 minutes).
 The random packets never change the ``SFD_LOSS`` fields, and the cover
 points do not sample the ``PRE_LOSS`` event.
 
-``.ci/run`` took 1,531 s on 8 cores on this revision, in a clean clone with
-an empty HOME (lint and elab 21 s, test 483 s, coverage 86 s, formal 49 s,
-mutants 892 s). It has not been timed on 2 cores on this revision. On 2
-cores an earlier revision took 4,222 s, inside the two-hour limit, with the
-test step and the mutants taking most of it. This revision adds 18 directed
-cases and three proofs.
+``.ci/run`` took 2,440 s on this revision on 2 cores, pinned with
+``taskset``, in a clean clone with an empty HOME, while layouts and gate-level
+runs used the other cores (lint and elab 10 s, test 1,108 s, coverage 193 s,
+formal 51 s, mutants 1,075 s). That is inside the two-hour limit. It has not
+been timed on 8 cores on this revision. An earlier revision took 2,332 s on 8
+cores with layouts running beside it, above the 30 minutes aimed at.
 
 Implementation
 --------------

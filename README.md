@@ -96,11 +96,11 @@ the RTL on every top-level case.
 | First-path error at the window edges | within 0.05 ns on tap 0 and tap 255, also with a second pulse shape | 0.3 ns | `make test-top` |
 | Coverage | lines 1,072 of 1,187 (90.31%), branches 1,390 of 1,406 (98.86%), 41 of 41 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
-| Mutation check | 27 of 30 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
+| Mutation check | 29 of 32 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Synthesis | whole block at full size, 1,108,307 cells, setup met at WC (+360.1 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of this revision's RTL | pass | `make gls-reset`, `make gls-top` |
 | Layout | 22 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr`, `cuwb_fp` at its layout sizes and 19 pieces of `cuwb_fe`, `cuwb_acq` and `cuwb_seg_comb`; 6 of them laid out on this revision, 16 on earlier revisions with the same RTL and constraints); `cuwb_sfd` routed clean but misses WC setup by 35.7 ps; `cuwb_sts_corr` and two `cuwb_fe` pieces not laid out on this revision (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 2,332 s on 8 cores of a clean clone with an empty HOME, with layouts and synthesis running on the same machine (lint and elab 71 s, test 1,132 s, coverage 173 s, formal 147 s, mutants 793 s); not timed on 2 cores or on an idle machine on this revision (**miss** under that load) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| CI time | 2,440 s on 2 cores (pinned with `taskset`) of a clean clone with an empty HOME, while layouts and gate-level runs used the other cores (lint and elab 10 s, test 1,108 s, coverage 193 s, formal 51 s, mutants 1,075 s); not timed on 8 cores on this revision | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
@@ -146,6 +146,6 @@ gives the detail of each entry.
 - `cuwb_sfd` routes with no DRC violation but misses WC setup by 35.7 ps from `i_acq_evt` to `u_match.f1_down_r`, because hold buffers on that input and a 24-bit add share one cycle.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
-- `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (an earlier revision took 4,222 s on 2 cores), and on 8 cores it took 39 minutes while layouts ran beside it, because the machine was shared with the layout runs.
+- `.ci/run` has not been timed on 8 cores or on an idle machine on this revision (2,440 s on 2 cores here, 2,332 s on 8 busy cores on an earlier revision), because the machine was shared with the layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
 - Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against early energy in the STS alone, and three top-level cases fail.
