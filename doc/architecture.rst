@@ -710,6 +710,17 @@ they were laid out before the flow settings joined the sources of a row.
      - 0
      - 0
      - 5cba285
+   * - ``cuwb_sts_corr`` at LANES 4
+     - 33,665
+     - 4,676
+     - 0.42
+     - 419.3
+     - 66.0
+     - 869.3
+     - 19.0
+     - 0
+     - 0
+     - 5cba285
 
 Every row in the table routes with no DRC violation and no unrouted net, and
 every row except ``cuwb_sfd`` meets setup and hold at both corners. The rows of 1011432 were repaired with
@@ -730,9 +741,9 @@ Registering the event inside the unit before the add would remove the path
 and is not done.
 
 ``make pnr-report`` fails on this revision, because ``cuwb_sfd`` misses setup
-and because 3 rows have no routed layout: ``cuwb_sts_corr``, whose run on
-the RTL of this revision did not finish in the time, and ``cuwb_fe_nbi_det``
-and ``cuwb_fe_nbi_cancel``. The detailed route of
-``cuwb_sts_corr`` was stopped by the operating system twice at about 9 GB,
-when routes ran beside it on the machine, and the pieces of ``cuwb_fe`` were
-stopped with it to save memory.
+and because 2 rows have no routed layout: ``cuwb_fe_nbi_det`` and
+``cuwb_fe_nbi_cancel``, whose runs were stopped to save memory for the
+detailed routes of ``cuwb_fp`` and ``cuwb_sts_corr`` and did not finish in
+the time. The detailed route of ``cuwb_sts_corr`` was stopped by the
+operating system twice at about 9 GB, when routes ran beside it on the
+machine, and passed on its third run.

@@ -327,4 +327,4 @@ the last column names the test or run that covers it or says that none does.
      - Taking ``Ef`` after the divider would delay ``done``, the 35-bit accumulation breaks the rule of one 24-bit add per stage, and ``o_energy`` is 560 wires between two layout rows.
      - low
      - ``Ef`` is selected by ``j`` in cycle 52 and ``done`` stays in cycle 58. Each energy is a 24-bit add with a carry in one stage and an 11-bit increment in the next. The wires stay.
-     - ``make test-unit-fp`` checks ``done`` in cycle 58, ``make test-unit-sts_corr`` every energy bit-exactly, and the layout row ``cuwb_fp`` (clean at both corners) times its stages; ``cuwb_sts_corr`` has no layout on this revision
+     - ``make test-unit-fp`` checks ``done`` in cycle 58, ``make test-unit-sts_corr`` every energy bit-exactly, and the layout rows ``cuwb_sts_corr`` and ``cuwb_fp`` time the stages, both clean at both corners

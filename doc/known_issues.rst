@@ -263,10 +263,9 @@ stage at the SFD match.
 ``make pnr-report`` fails on this revision. ``cuwb_sfd`` routes with no DRC
 violation but misses setup at WC by 35.7 ps on the path from the input port
 ``i_acq_evt`` through about 20 hold buffers into a 24-bit add that ends in
-``u_match.f1_down_r``. ``cuwb_sts_corr``, ``cuwb_fe_nbi_det`` and ``cuwb_fe_nbi_cancel`` have no
-routed layout on this revision, because their
-detailed routes were stopped out of memory or did not finish beside the other
-routes. The 16 rows of earlier revisions are not kept, so the report lists
+``u_match.f1_down_r``. ``cuwb_fe_nbi_det`` and ``cuwb_fe_nbi_cancel`` have no routed layout on this
+revision, because their runs were held back to leave memory for the other
+detailed routes and did not finish in the time. The 16 rows of earlier revisions are not kept, so the report lists
 them as missing, although their RTL and constraints are unchanged (section
 Layout runs of the architecture chapter).
 

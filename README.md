@@ -99,7 +99,7 @@ the RTL on every top-level case.
 | Mutation check | 29 of 32 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Synthesis | whole block at full size, 1,108,307 cells, setup met at WC (+360.1 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of this revision's RTL | pass | `make gls-reset`, `make gls-top` |
-| Layout | 22 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr`, `cuwb_fp` at its layout sizes and 19 pieces of `cuwb_fe`, `cuwb_acq` and `cuwb_seg_comb`; 6 of them laid out on this revision, 16 on earlier revisions with the same RTL and constraints); `cuwb_sfd` routed clean but misses WC setup by 35.7 ps; `cuwb_sts_corr` and two `cuwb_fe` pieces not laid out on this revision (**miss**) | every row clean | `make pnr`, `make pnr-report` |
+| Layout | 23 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr`, `cuwb_sts_corr` and `cuwb_fp` at their layout sizes and 19 pieces of `cuwb_fe`, `cuwb_acq` and `cuwb_seg_comb`; 7 of them laid out on this revision, 16 on earlier revisions with the same RTL and constraints); `cuwb_sfd` routed clean but misses WC setup by 35.7 ps; two `cuwb_fe` pieces not laid out on this revision (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | 2,440 s on 2 cores (pinned with `taskset`) of a clean clone with an empty HOME, while layouts and gate-level runs used the other cores (lint and elab 10 s, test 1,108 s, coverage 193 s, formal 51 s, mutants 1,075 s); not timed on 8 cores on this revision | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
@@ -142,7 +142,7 @@ gives the detail of each entry.
 - The 40-bit system time wrap has no top-level run (2^33 cycles), so it is proved on the unit only.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
-- `cuwb_sts_corr`, `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` have no routed layout on this revision, so `make pnr-report` fails, because their routes ran out of memory or time beside each other.
+- `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` have no routed layout on this revision, so `make pnr-report` fails, because their runs were held back for memory and did not finish in the time.
 - `cuwb_sfd` routes with no DRC violation but misses WC setup by 35.7 ps from `i_acq_evt` to `u_match.f1_down_r`, because hold buffers on that input and a 24-bit add share one cycle.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
