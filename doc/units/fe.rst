@@ -67,7 +67,7 @@ Ports
    * - ``o_agc_hold``
      - out
      - 1 bit
-     - AGC hold, from confirmation to the end of the packet
+     - AGC hold, from confirmation to the close of the input window
    * - ``o_evt``
      - out
      - ``fe_evt_t``
