@@ -181,6 +181,12 @@ raised against it later. The fixes are part of the design:
   ``cuwb_sts_corr`` also sums the energy of the samples of taps 0 to 15, and
   ``cuwb_fp`` requires the STS power of the first path to be eight times the
   energy of its tap, which only correlated signal reaches.
+* Blanking removes the samples of every saturated pair, so energy that
+  saturates the ADC in step with the STS pulses takes away the centre of a
+  first-path pulse in every pulse and moves the first path early with every
+  other test passed. ``cuwb_sts_corr`` therefore also counts the blanked
+  samples of taps 0 to 15, and ``cuwb_fp`` flags a first path whose taps lost
+  more than 1/16 of their pulses beyond the least blanked pulse phase.
 
 ``doc/design_review.rst`` lists every finding with its test.
 

@@ -69,6 +69,10 @@ Ports
      - in
      - ``sts_energy_t``
      - pulse energy ``E[0..15]`` of taps 0 to 15 (``o_energy`` of ``cuwb_sts_corr``), final before the first STS tap
+   * - ``i_sts_blank``
+     - in
+     - ``sts_blank_t``
+     - blanked samples ``B[0..15]`` of taps 0 to 15 (``o_blank`` of ``cuwb_sts_corr``), final before the first STS tap
    * - ``o_pre_fp``
      - out
      - ``pre_fp_t``
@@ -395,6 +399,12 @@ Consistency
    pulses per segment by at most 15 of them. ``COH_MIN`` is 192, a fixed
    constant.
 
+   The blanking of the first path compares the blanked samples of the taps
+   that place it with those of the least blanked pulse phase. ``Bf`` is the
+   largest of elements ``(j + 15) mod 16``, ``j mod 16`` and
+   ``(j + 1) mod 16`` of ``i_sts_blank``, and ``Bmin`` the smallest of its
+   16 elements. ``BLANK_SHARE`` is 16, a fixed constant.
+
    All terms are signed. ``inconsistent`` is set when any of these holds:
 
    * ``no_fp`` is set;
@@ -402,10 +412,11 @@ Consistency
    * ``|pos - 64*WIN_PRE| > 64*CONS_TAPS``;
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``;
    * ``Lsts + 2*CONS_PRE < Lpre``;
-   * ``LG(fp_pow) < LG(pack(Ef)) + COH_MIN``.
+   * ``LG(fp_pow) < LG(pack(Ef)) + COH_MIN``;
+   * ``BLANK_SHARE * (Bf - Bmin) > S * Np``.
 
    ``i_noncoh`` is taken with the first tap of the STS pass, and
-   ``i_sts_energy`` with the first tap or later.
+   ``i_sts_energy`` and ``i_sts_blank`` with the first tap or later.
 
    Why the coherence test holds. For a path of amplitude ``a`` per sample at
    a tap whose other signal and noise have power ``v`` per sample, with
@@ -433,6 +444,21 @@ Consistency
    than the 8-bit ADC holds at the AGC target. A tone that the notch leaves
    more than about 17 dB above the signal per sample raises ``E`` more than
    the noise floor of the CIR, and then flags genuine packets.
+
+   Why the blanking test holds. The front end zeroes every saturated pair
+   and the ``BLANK_HOLD`` pairs after it. Energy that repeats at the pulse
+   period saturates the same pulse phases in every pulse, so the taps of
+   those phases lose the same share of their pulses. A first path whose
+   samples lie there loses its centre, and its local maximum and the
+   interpolation move early, while the position, power and coherence tests
+   still pass. Only the taps ``j - 1``, ``j`` and ``j + 1`` shape ``pos``
+   once ``j`` is found, and blanking only lowers a tap, so it cannot start a
+   run earlier. Blanking that is not locked to the pulses falls on every
+   phase alike: a burst of ``L`` samples, with its hold, blanks every phase
+   ``floor(L' / 16)`` or ``ceil(L' / 16)`` times, ``L'`` being its length
+   with the hold, so the phases differ by at most one per burst. A share of
+   1/16 of the pulses lost at one tap lowers its power by at most 12% (12
+   steps of ``LG``), which moves ``pos`` by about 2/64 tap.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the

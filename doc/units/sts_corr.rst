@@ -69,6 +69,10 @@ Ports
      - out
      - ``sts_energy_t``
      - pulse energy of taps 0 to 15 over the packet, final from the hand-off of the last segment
+   * - ``o_blank``
+     - out
+     - ``sts_blank_t``
+     - blanked samples of taps 0 to 15 over the packet, final with ``o_energy``
    * - ``o_idle``
      - out
      - 1 bit
@@ -193,6 +197,31 @@ chips before the hand-off of its pulse, so the sum is complete well before
 ``o_bank.ready``. Samples that these lanes add after the hand-off of the last
 segment are not included, so ``o_energy`` holds even when a pulse is placed
 after the last one.
+
+Blanked samples
+---------------
+
+For the same samples the unit counts those that the front end blanked. Sample
+``j`` is blanked when its chip appears on a valid cycle of ``i_smp`` with
+``blank`` set. A sample whose chip does not appear is not blanked. For ``r``
+from 0 to 15,
+
+.. code-block:: text
+
+   B[r] = number of (g, p), over segments g and placed pulses p of g,
+          for which sample W'_p + r is blanked
+
+With ``q = 1`` the pair that a lane adds holds the ``s1`` of chip ``c - 1``,
+which is blanked when that chip was, and the ``s0`` of chip ``c``.
+
+``B[r]`` is unsigned, 17 bits wide (``STS_B_W`` in ``cuwb_sts_corr_pkg``),
+since four segments of at most 16,384 pulses give at most 65,536.
+``o_blank`` holds ``B[r]`` in element ``r``. It follows the same lanes, the
+same clear and hold rules and the same timing as ``o_energy``: a sample that
+the lane adds at chip ``c`` is included from the sixth cycle after the cycle
+in which ``i_smp`` carries chip ``c``, and samples added after the hand-off
+of the last segment are not included. An assertion checks the counts for
+overflow.
 
 Bank hand-off
 -------------
