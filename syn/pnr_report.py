@@ -24,11 +24,11 @@ def unit_row(work, sdc, unit):
                  sources_now):
         if not path.is_file():
             return fail(unit, f"missing {path.name}")
-    # a row laid out from other RTL or constraints than the checked-out ones is stale
-    def design_files(path):
-        return {line for line in path.read_text().splitlines() if line.endswith((".sv", ".sdc"))}
+    # a row laid out from other sources than the checked-out ones is stale
+    def source_lines(path):
+        return {line for line in path.read_text().splitlines() if line.strip()}
 
-    changed = sorted(design_files(sources) ^ design_files(sources_now))
+    changed = sorted(source_lines(sources) ^ source_lines(sources_now))
     if changed:
         paths = sorted({line.split()[-1] for line in changed})
         return fail(unit, f"stale, laid out at {revision.read_text().strip()} from other sources: {' '.join(paths)}")
