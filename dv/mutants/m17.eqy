@@ -2,13 +2,13 @@
 splitnets on
 
 [gold]
-read_slang -f gold.f m17_legal.sv --top sts_corr_legal --blackboxed-module cuwb_sts_corr_lane --blackboxed-module cuwb_sts_corr_energy
+read_slang -f gold.f m17_legal.sv --top sts_corr_legal --blackboxed-module cuwb_sts_corr_lane --blackboxed-module cuwb_sts_corr_energy --blackboxed-module cuwb_sts_corr_blank
 prep -flatten -top sts_corr_legal
 memory_map
 opt_clean
 
 [gate]
-read_slang -f gate.f m17_legal.sv --top sts_corr_legal --blackboxed-module cuwb_sts_corr_lane --blackboxed-module cuwb_sts_corr_energy
+read_slang -f gate.f m17_legal.sv --top sts_corr_legal --blackboxed-module cuwb_sts_corr_lane --blackboxed-module cuwb_sts_corr_energy --blackboxed-module cuwb_sts_corr_blank
 prep -flatten -top sts_corr_legal
 memory_map
 opt_clean

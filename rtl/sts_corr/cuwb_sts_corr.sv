@@ -19,6 +19,7 @@ module cuwb_sts_corr
     output acc_cplx_t   o_bank_rd_data,
     input  bank_rel_t   i_bank_rel,
     output sts_energy_t o_energy,
+    output sts_blank_t  o_blank,
     output logic        o_idle
 );
 
@@ -47,6 +48,7 @@ module cuwb_sts_corr
   logic [ENTRY_W-1:0] in_chip_r;
   smp_cplx_t in_s0_r;
   smp_cplx_t in_s1_r;
+  logic in_blank_r;
   logic in_pulse_r;
   logic in_pol_r;
   logic [SEG_W-1:0] in_seg_r;
@@ -61,6 +63,7 @@ module cuwb_sts_corr
   logic [ENTRY_W-1:0] prev_chip_r;
   logic prev_seen_r;
   smp_cplx_t prev_s1_r;
+  logic prev_blank_r;
   slot_t pending_r;
   slot_t ring_r[SLOTS];
 
@@ -79,6 +82,7 @@ module cuwb_sts_corr
   logic skipped;
   logic [ENTRY_W-1:0] even_entry;
   smp_cplx_t pair[2];
+  logic [1:0] pair_blank;
 
   logic lane_en_r;
   logic [ENTRY_W-1:0] entry_r;
@@ -87,6 +91,7 @@ module cuwb_sts_corr
   slot_t ring_out_r;
   slot_t even_slot[SLOTS];
   smp_cplx_t pair_r[2];
+  logic [1:0] pair_blank_r;
 
   handoff_t handoff;
   logic handoff_late;
@@ -125,13 +130,14 @@ module cuwb_sts_corr
   end
 
   always_ff @(posedge i_clk) begin
-    in_chip_r <= i_smp.chip[ENTRY_W-1:0];
-    in_s0_r   <= i_smp.s0;
-    in_s1_r   <= i_smp.s1;
-    in_pol_r  <= i_pulse.pol;
-    in_seg_r  <= i_pulse.seg;
-    in_last_r <= i_pulse.last;
-    in_odd_r  <= i_pulse.odd;
+    in_chip_r  <= i_smp.chip[ENTRY_W-1:0];
+    in_s0_r    <= i_smp.s0;
+    in_s1_r    <= i_smp.s1;
+    in_blank_r <= i_smp.blank;
+    in_pol_r   <= i_pulse.pol;
+    in_seg_r   <= i_pulse.seg;
+    in_last_r  <= i_pulse.last;
+    in_odd_r   <= i_pulse.odd;
   end
 
   // slot grid
@@ -178,9 +184,11 @@ module cuwb_sts_corr
     if (parity) begin
       pair[0] = (adjacent || skipped) ? prev_s1_r : '0;
       pair[1] = in_s0_r;
+      pair_blank = {in_blank_r, (adjacent || skipped) && prev_blank_r};
     end else begin
       pair[0] = in_s0_r;
       pair[1] = in_s1_r;
+      pair_blank = {2{in_blank_r}};
     end
 
     // After an insert with an odd window the even lanes add the previous s1
@@ -240,13 +248,15 @@ module cuwb_sts_corr
 
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
-      prev_chip_r <= in_chip_r;
-      prev_s1_r   <= in_s1_r;
+      prev_chip_r  <= in_chip_r;
+      prev_s1_r    <= in_s1_r;
+      prev_blank_r <= in_blank_r;
     end
     entry_r      <= pos;
     even_entry_r <= even_entry;
     even_back_r  <= skipped && (pos == '0);
     pair_r       <= pair;
+    pair_blank_r <= pair_blank;
   end
 
   // slot seen by the even lanes, one step back when the skipped chip closed a slot
@@ -306,6 +316,18 @@ module cuwb_sts_corr
       .i_entry     ('{even_entry_r, entry_r}),
       .i_smp       (pair_r),
       .o_energy    (o_energy)
+  );
+
+  // blanked samples of the same taps
+  cuwb_sts_corr_blank u_blank (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_last_ready(ready_r.valid && ready_r.last_seg),
+      .i_en        ({lane_en[SLOTS], lane_en[0]}),
+      .i_entry     ('{even_entry_r, entry_r}),
+      .i_blank     (pair_blank_r),
+      .o_blank     (o_blank)
   );
 
   // Hand-off, timed after the last lane write. A late hand-off waits one more
