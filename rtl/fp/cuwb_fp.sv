@@ -20,6 +20,7 @@ module cuwb_fp
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        i_noncoh,
     input  sts_energy_t i_sts_energy,
+    input  sts_blank_t  i_sts_blank,
     output pre_fp_t     o_pre_fp,
     output fp_res_t     o_res
 );
@@ -328,6 +329,7 @@ module cuwb_fp
       .i_pre_none  (pre_none),
       .i_short     (level_short),
       .i_sts_energy(i_sts_energy),
+      .i_sts_blank (i_sts_blank),
       .o_busy      (eval_busy),
       .o_pre_valid (eval_pre_valid),
       .o_pre_found (eval_pre_found),

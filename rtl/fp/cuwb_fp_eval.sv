@@ -37,6 +37,7 @@ module cuwb_fp_eval
     input  logic                                   i_pre_none,
     input  logic                                   i_short,
     input  sts_energy_t                            i_sts_energy,
+    input  sts_blank_t                             i_sts_blank,
     output logic                                   o_busy,
     output logic                                   o_pre_valid,
     output logic                                   o_pre_found,
@@ -166,6 +167,7 @@ module cuwb_fp_eval
   logic        [  CODE_W-1:0]             cons_thr_r;
   logic                                   coh_valid;
   logic                                   coh_incoherent;
+  logic                                   blanked;
   fp_res_t                                res_r;
 
   // shared units
@@ -465,6 +467,17 @@ module cuwb_fp_eval
       .o_incoherent(coh_incoherent)
   );
 
+  // blanked samples around the first-path tap against the least blanked phase
+  cuwb_fp_blank u_blank (
+      .i_clk         (i_clk),
+      .i_blank       (i_sts_blank),
+      .i_seg_count_m1(i_cfg.seg_count_m1),
+      .i_seg_len     (i_cfg.seg_len),
+      .i_valid       (state_r == ST_CONS),
+      .i_tap         (fp_idx_r[COH_SEL_W-1:0]),
+      .o_blanked     (blanked)
+  );
+
   // shared scale unit
   always_comb begin
     scale_valid  = 1'b0;
@@ -584,7 +597,7 @@ module cuwb_fp_eval
     end else if (state_r == ST_FINISH) begin
       res_r.no_fp        <= no_fp;
       res_r.inconsistent <= no_fp || i_pre_none || cons_mag_r > {i_cfg.cons_taps, 6'd0} ||
-                            i_cons < cons_thr_r || i_short || coh_incoherent;
+                            i_cons < cons_thr_r || i_short || coh_incoherent || blanked;
       res_r.ts_rel       <= no_fp ? '0 : {(TS_W - SUBTAP_W)'(ts_whole_r), ts_frac_r[SUBTAP_W-1:0]};
       res_r.fp_tap       <= no_fp ? '0 : pos_r[POS_W-1:SUBTAP_W];
       res_r.fp_frac      <= no_fp ? '0 : pos_r[SUBTAP_W-1:0];

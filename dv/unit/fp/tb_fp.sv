@@ -785,6 +785,7 @@ module tb_fp;
     .i_fe_evt  (bus.fe_evt),
     .i_noncoh  (bus.noncoh),
     .i_sts_energy(bus.sts_energy),
+    .i_sts_blank ('0),
     .o_pre_fp  (bus.pre_fp),
     .o_res     (bus.res)
   );
