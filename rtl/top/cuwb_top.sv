@@ -59,6 +59,7 @@ module cuwb_top
   bank_rel_t  bank_rel;
   logic       corr_idle;
   sts_energy_t sts_energy;
+  sts_blank_t  sts_blank;
   comb_res_t  comb_res;
   fp_res_t    fp_res;
   cir_rd_t    cir_rd;
@@ -147,6 +148,7 @@ module cuwb_top
     .o_bank_rd_data(bank_rd_data),
     .i_bank_rel   (bank_rel),
     .o_energy     (sts_energy),
+    .o_blank      (sts_blank),
     .o_idle       (corr_idle)
   );
 
@@ -178,6 +180,7 @@ module cuwb_top
     .i_fe_evt  (fe_evt),
     .i_noncoh  (comb_res.noncoh),
     .i_sts_energy(sts_energy),
+    .i_sts_blank (sts_blank),
     .o_pre_fp  (pre_fp),
     .o_res     (fp_res)
   );
