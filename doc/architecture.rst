@@ -186,7 +186,9 @@ raised against it later. The fixes are part of the design:
   first-path pulse in every pulse and moves the first path early with every
   other test passed. ``cuwb_sts_corr`` therefore also counts the blanked
   samples of taps 0 to 15, and ``cuwb_fp`` flags a first path whose taps lost
-  more than 1/16 of their pulses beyond the least blanked pulse phase.
+  more than 1/64 of their pulses to blanking. Blanking that follows the key
+  also leaves the energy coherent in the pulses that remain, so the share is
+  counted against all pulses, not against the least blanked phase.
 
 ``doc/design_review.rst`` lists every finding with its test.
 

@@ -552,8 +552,8 @@ the preamble first path in position or power, when the STS shows less power
 per pulse at the preamble first path than the preamble does there, or when
 the STS power of the first path is less than eight times the energy that the
 samples of its pulse phase carry without correlation, or when blanking took
-from the taps of the first path more than 1/16 of the pulses beyond what it
-took from the least blanked pulse phase (first-path chapter, Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
+more than 1/64 of the pulses from the taps of the first path (first-path
+chapter, Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
 99% of packets whose early energy carries a copy of the preamble and STS
 pulses uncorrelated with the key unit's polarities, at any power of either,
 and of packets whose STS does not match those polarities. Early energy

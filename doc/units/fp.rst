@@ -399,11 +399,10 @@ Consistency
    pulses per segment by at most 15 of them. ``COH_MIN`` is 192, a fixed
    constant.
 
-   The blanking of the first path compares the blanked samples of the taps
-   that place it with those of the least blanked pulse phase. ``Bf`` is the
-   largest of elements ``(j + 15) mod 16``, ``j mod 16`` and
-   ``(j + 1) mod 16`` of ``i_sts_blank``, and ``Bmin`` the smallest of its
-   16 elements. ``BLANK_SHARE`` is 16, a fixed constant.
+   The blanking of the first path counts the pulses that blanking took from
+   the taps that place it. ``Bf`` is the largest of elements
+   ``(j + 15) mod 16``, ``j mod 16`` and ``(j + 1) mod 16`` of
+   ``i_sts_blank``. ``BLANK_SHARE`` is 64, a fixed constant.
 
    All terms are signed. ``inconsistent`` is set when any of these holds:
 
@@ -413,7 +412,7 @@ Consistency
    * ``w < pack(floor(lin(fp_pow) * CONS_POW / 256))``;
    * ``Lsts + 2*CONS_PRE < Lpre``;
    * ``LG(fp_pow) < LG(pack(Ef)) + COH_MIN``;
-   * ``BLANK_SHARE * (Bf - Bmin) > S * Np``.
+   * ``BLANK_SHARE * Bf > S * Np``.
 
    ``i_noncoh`` is taken with the first tap of the STS pass, and
    ``i_sts_energy`` and ``i_sts_blank`` with the first tap or later.
@@ -447,18 +446,29 @@ Consistency
 
    Why the blanking test holds. The front end zeroes every saturated pair
    and the ``BLANK_HOLD`` pairs after it. Energy that repeats at the pulse
-   period saturates the same pulse phases in every pulse, so the taps of
-   those phases lose the same share of their pulses. A first path whose
-   samples lie there loses its centre, and its local maximum and the
-   interpolation move early, while the position, power and coherence tests
-   still pass. Only the taps ``j - 1``, ``j`` and ``j + 1`` shape ``pos``
-   once ``j`` is found, and blanking only lowers a tap, so it cannot start a
-   run earlier. Blanking that is not locked to the pulses falls on every
-   phase alike: a burst of ``L`` samples, with its hold, blanks every phase
-   ``floor(L' / 16)`` or ``ceil(L' / 16)`` times, ``L'`` being its length
-   with the hold, so the phases differ by at most one per burst. A share of
-   1/16 of the pulses lost at one tap lowers its power by at most 12% (12
-   steps of ``LG``), which moves ``pos`` by about 2/64 tap.
+   period and saturates the ADC together with the first path changes the
+   first-path taps in two ways. Where it saturates in every pulse, the first
+   path loses the samples of its centre, and its local maximum and the
+   interpolation move early. Where it saturates only in the pulses in which
+   it adds to the first path, the key decides which pulses are blanked, so
+   the pulses that remain carry the energy with the sign opposite to the
+   first path and it correlates coherently. Neither change is seen by the
+   position, power or coherence tests. Only the taps ``j - 1``, ``j`` and
+   ``j + 1`` shape ``pos`` once ``j`` is found, so the test bounds the share
+   of pulses that blanking took from them, whatever it took from other
+   phases. A sample that is not blanked lies within the ADC range, so the
+   coherent remainder is at most about ``(128 + a) / (BLANK_SHARE * a)`` of a
+   first path of peak ``a`` LSB per sample, 8% at 30 LSB. Where blanking
+   lowers a later peak or the noise region, the threshold falls and a run
+   can start earlier on noise or residue, which the coherence test then
+   judges.
+
+   A saturation burst that is not locked to the pulses blanks every phase of
+   the pulses it covers. A 64-sample burst with the default ``BLANK_HOLD``
+   covers 72 samples and takes 4 or 5 pulses from every tap, so three such
+   bursts pass in 1,024 pulses, and one burst can set the flag in a packet
+   of 256 pulses or fewer. A channel blanked at every phase in more than 1/64
+   of its pulses is flagged as well.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
