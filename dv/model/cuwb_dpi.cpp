@@ -33,6 +33,7 @@ struct UnitState {
   int fp_pre_n = 0;
   bool fp_noncoh = false;
   StsEnergy fp_energy{};
+  StsBlank fp_blank{};
   FirstPath fp_stepped;
   int64_t fp_cycle = 0;
 };
@@ -335,15 +336,16 @@ void cuwb_model_corr_start(void) {
   u.corr_cycle = 1;
 }
 
-int cuwb_model_corr_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int pulse_valid, int pol, int seg,
-                          int first, int last, int odd) {
+int cuwb_model_corr_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int blank, int pulse_valid, int pol,
+                          int seg, int first, int last, int odd) {
   UnitState& u = unit();
   Smp smp;
   smp.valid = valid != 0;
+  smp.blank = blank != 0;
   smp.chip = uint32_t(chip);
   smp.s0 = {re0, im0};
   smp.s1 = {re1, im1};
-  if (smp.valid) u.corr_record.put(smp.chip, smp.s0, smp.s1);
+  if (smp.valid) u.corr_record.put(smp.chip, smp.s0, smp.s1, smp.blank);
   Pulse pulse;
   pulse.valid = pulse_valid != 0;
   pulse.pol = pol != 0;
@@ -378,6 +380,21 @@ unsigned long long cuwb_model_corr_energy(int tap) {
   return unit().corr.energy[tap];
 }
 
+unsigned long long cuwb_model_corr_energy_out(int tap) {
+  if (tap < 0 || tap >= STS_E_TAPS) return 0;
+  return unit().corr.energy_out[tap];
+}
+
+unsigned cuwb_model_corr_blank(int tap) {
+  if (tap < 0 || tap >= STS_E_TAPS) return 0;
+  return unit().corr.blank[tap];
+}
+
+unsigned cuwb_model_corr_blank_out(int tap) {
+  if (tap < 0 || tap >= STS_E_TAPS) return 0;
+  return unit().corr.blank_out[tap];
+}
+
 void cuwb_model_fp_start(int sts) {
   UnitState& u = unit();
   u.fp.arm(u.regs.config());
@@ -403,6 +420,10 @@ void cuwb_model_fp_energy(int tap, unsigned long long energy) {
   if (tap >= 0 && tap < STS_E_TAPS) unit().fp_energy[tap] = energy;
 }
 
+void cuwb_model_fp_blank(int tap, unsigned count) {
+  if (tap >= 0 && tap < STS_E_TAPS) unit().fp_blank[tap] = count;
+}
+
 void cuwb_model_fp_tap(int addr, unsigned long long pow) { unit().fp.tap(addr, pow); }
 
 void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum, int frac_rmarker) {
@@ -411,6 +432,7 @@ void cuwb_model_fp_eval_ts(int win_base, int pre_fp, int slip, unsigned frac_sum
   if (!u.fp_sts) return;
   u.fp.reference(pre_fp, u.fp_pre_none, u.fp_pre_pow, u.fp_pre_n, u.fp_noncoh);
   u.fp.sts_energy = u.fp_energy;
+  u.fp.sts_blank = u.fp_blank;
   u.fp_result = u.fp.sts_result(u.fp_eval, uint32_t(win_base), slip, frac_sum, unsigned(frac_rmarker));
 }
 
@@ -454,6 +476,12 @@ long long cuwb_model_fp_result(int field) {
       return r.incoherent;
     case CUWB_FP_ENERGY:
       return (long long)r.energy;
+    case CUWB_FP_BLANKED:
+      return r.blanked;
+    case CUWB_FP_BLANK_FP:
+      return r.blank_fp;
+    case CUWB_FP_BLANK_MIN:
+      return r.blank_min;
     default:
       return 0;
   }
@@ -485,7 +513,7 @@ void cuwb_model_fp_cycle(int abort, int valid, int first, int last, int sts, int
   sfd_evt.timeout = timeout != 0;
   sfd_evt.rmarker = uint32_t(rmarker);
   u.fp_stepped.cycle(u.fp_cycle, sts ? none : beat, sts ? beat : none, acq_evt, sfd_evt, uint32_t(win_base), slip,
-                     frac_sum, unsigned(frac_rmarker), noncoh != 0, u.fp_energy, abort != 0);
+                     frac_sum, unsigned(frac_rmarker), noncoh != 0, u.fp_energy, u.fp_blank, abort != 0);
   ++u.fp_cycle;
 }
 
@@ -541,6 +569,12 @@ long long cuwb_model_fp_out(int field) {
       return (long long)r.energy;
     case CUWB_FP_OUT_INDEX:
       return r.fp_index;
+    case CUWB_FP_OUT_BLANKED:
+      return r.blanked;
+    case CUWB_FP_OUT_BLANK_FP:
+      return r.blank_fp;
+    case CUWB_FP_OUT_BLANK_MIN:
+      return r.blank_min;
     default:
       return 0;
   }

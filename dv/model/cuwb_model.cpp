@@ -81,6 +81,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     PreFp pre_fp = fp.pre_fp(t);
     BankReady bank = corr.bank(t);
     StsEnergy sts_energy = corr.energy;
+    StsBlank sts_blank = corr.blank;
     CirBeat sts_cir = comb.cir(t);
     bool comb_noncoh = comb.result().noncoh;
     bool comb_done = comb.done(t);
@@ -96,7 +97,7 @@ bool Model::run(const Stimulus& stimulus, int64_t start_time, int64_t abort_requ
     acq.cycle(t, smp, sym, sfd_evt.match, sfd_evt.timeout, abort);
     sfd.cycle(t, smp, blk, acq_evt, abort);
     fp.cycle(t, pre_cir, sts_cir, acq_evt, sfd_evt, feed.win_base(), fe.slip(t), feed.frac_sum, feed.frac_rmarker,
-             comb_noncoh, sts_energy, abort);
+             comb_noncoh, sts_energy, sts_blank, abort);
     corr.cycle(t, smp_sts, pulse, abort);
     comb.cycle(t, bank, corr, abort);
 
@@ -301,7 +302,7 @@ int64_t Model::scalar(int index) const {
     case CUWB_SCALAR_CONS_CAUSES: {
       const FpResult& r = fp.result();
       if (!result.valid) return 0;
-      return (r.cons_other ? 1 : 0) | (r.short_sts ? 2 : 0) | (r.incoherent ? 4 : 0);
+      return (r.cons_other ? 1 : 0) | (r.short_sts ? 2 : 0) | (r.incoherent ? 4 : 0) | (r.blanked ? 8 : 0);
     }
     default:
       return 0;

@@ -67,8 +67,8 @@ long long cuwb_model_acq_out(int field);
 
 // cuwb_sts_corr: one delayed stream cycle with its pulse; returns 1 in a cycle with bank ready
 void cuwb_model_corr_start(void);
-int cuwb_model_corr_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int pulse_valid, int pol, int seg,
-                          int first, int last, int odd);
+int cuwb_model_corr_cycle(int valid, int chip, int re0, int im0, int re1, int im1, int blank, int pulse_valid, int pol,
+                          int seg, int first, int last, int odd);
 // Bank tap, field 0 real, 1 imaginary; release clears the bank as i_bank_rel does.
 int cuwb_model_corr_bank(int bank, int tap, int field);
 void cuwb_model_corr_release(int bank);
@@ -76,6 +76,12 @@ void cuwb_model_corr_release(int bank);
 int cuwb_model_corr_ready(int field);
 // Pulse energy E[tap] of the packet so far, final once the last segment has been handed.
 unsigned long long cuwb_model_corr_energy(int tap);
+// o_energy[tap] in the cycle last stepped, which shows the samples added up to six cycles before.
+unsigned long long cuwb_model_corr_energy_out(int tap);
+// Blanked samples B[tap] of the packet so far, final once the last segment has been handed.
+unsigned cuwb_model_corr_blank(int tap);
+// o_blank[tap] in the cycle last stepped, which shows the samples added up to six cycles before.
+unsigned cuwb_model_corr_blank_out(int tap);
 
 // cuwb_fp: one pass of taps, then the evaluation
 void cuwb_model_fp_start(int sts);
@@ -92,6 +98,8 @@ void cuwb_model_fp_reference(int pre_none, int pre_pow, int pre_n, int noncoh);
 // Pulse energy E[tap] for the next STS evaluation, of the pass calls and of the stepped unit alike. It is kept
 // until set again, and the stepped unit takes it with the last tap of the STS pass.
 void cuwb_model_fp_energy(int tap, unsigned long long energy);
+// Blanked samples B[tap] for the next STS evaluation, kept and taken as the energy is.
+void cuwb_model_fp_blank(int tap, unsigned count);
 // One cycle of the whole unit after cuwb_model_fp_arm, the arm cycle being the first call, with the inputs of that
 // cycle (sts selects the input of the beat). It steps a unit of its own, apart from the pass calls above.
 void cuwb_model_fp_arm(void);
@@ -144,7 +152,7 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_SCALAR_NOTCH_FREQ 15
 #define CUWB_SCALAR_PRE_LOSSES 16
 #define CUWB_SCALAR_CONS_CAUSES 17  // of INCONSISTENT with a result: bit 0 position, window power, NO_FP or
-                                    // PRE_NONE, bit 1 power per pulse, bit 2 coherence
+                                    // PRE_NONE, bit 1 power per pulse, bit 2 coherence, bit 3 blanking
 #define CUWB_SCALAR_COUNT 18
 
 // acq result fields
@@ -196,6 +204,9 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_FP_PRE_TAP 11
 #define CUWB_FP_INCOHERENT 12
 #define CUWB_FP_ENERGY 13
+#define CUWB_FP_BLANKED 14
+#define CUWB_FP_BLANK_FP 15
+#define CUWB_FP_BLANK_MIN 16
 
 // fp cycle outputs and result
 #define CUWB_FP_OUT_PRE_VALID 0
@@ -221,5 +232,8 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_FP_OUT_INCOHERENT 20
 #define CUWB_FP_OUT_ENERGY 21
 #define CUWB_FP_OUT_INDEX 22
+#define CUWB_FP_OUT_BLANKED 23
+#define CUWB_FP_OUT_BLANK_FP 24
+#define CUWB_FP_OUT_BLANK_MIN 25
 
 #endif

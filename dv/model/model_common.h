@@ -37,9 +37,13 @@ constexpr int STS_DELAY = 320;
 // from cuwb_sts_corr_pkg
 constexpr int STS_E_TAPS = 16;
 constexpr int STS_E_W = 35;
+constexpr int STS_B_W = 17;
 
 // coherence limit of the first path, three octaves of LG
 constexpr int COH_MIN = 192;
+
+// blanking limit of the first path, 1/16 of the pulses
+constexpr int BLANK_SHARE = 16;
 
 // event bits
 enum Event : uint32_t {

@@ -204,16 +204,18 @@ uint32_t Notch::status(int64_t taken) const {
   return (state << 24) | uint32_t(zext(uint64_t(freq_detected), NCO_W));
 }
 
-void ChipRecord::put(uint32_t chip, const Cplx& a, const Cplx& b) {
+void ChipRecord::put(uint32_t chip, const Cplx& a, const Cplx& b, bool blanked) {
   if (chip >= present.size()) {
     size_t size = std::max<size_t>(chip + 1, present.size() * 2);
     s0.resize(size);
     s1.resize(size);
     present.resize(size, 0);
+    blank.resize(size, 0);
   }
   s0[chip] = a;
   s1[chip] = b;
   present[chip] = 1;
+  blank[chip] = blanked ? 1 : 0;
 }
 
 Cplx ChipRecord::sample(int64_t index) const {
@@ -364,7 +366,7 @@ void FrontEnd::step_pair(int64_t t, int64_t m) {
   }
   out_[cycle] = out;
   out_slip_[cycle] = evt_.slip;
-  if (out.valid) record_.put(out.chip, out.s0, out.s1);
+  if (out.valid) record_.put(out.chip, out.s0, out.s1, out.blank);
 }
 
 void FrontEnd::cycle(int64_t t, const NcoCtrl& nco, bool confirm, bool feed_done, bool abort) {

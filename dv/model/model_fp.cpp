@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 
 #include "model_units.h"
@@ -59,6 +60,7 @@ void FirstPath::arm(const Config& config) {
   frozen_count = 0;
   noncoh = false;
   sts_energy.fill(0);
+  sts_blank.fill(0);
   freeze_cycle = -1;
   pre_results.clear();
   pre_ends.clear();
@@ -255,8 +257,15 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, 
   res.energy = sts_energy[res.fp_index % STS_E_TAPS];
   res.incoherent = log_code(fp_code) < log_code(pack_power(res.energy)) + COH_MIN;
 
+  // blanking, the taps that place the first path against the least blanked pulse phase
+  int j = res.fp_index;
+  res.blank_fp = std::max({sts_blank[(j + 15) % STS_E_TAPS], sts_blank[j % STS_E_TAPS],
+                           sts_blank[(j + 1) % STS_E_TAPS]});
+  res.blank_min = *std::min_element(sts_blank.begin(), sts_blank.end());
+  res.blanked = BLANK_SHARE * (int64_t(res.blank_fp) - int64_t(res.blank_min)) > segments * pulses;
+
   res.cons_other = eval.no_fp || res.pre_none || far || uint32_t(eval.window_code) < floor_code;
-  res.inconsistent = res.cons_other || res.short_sts || res.incoherent;
+  res.inconsistent = res.cons_other || res.short_sts || res.incoherent || res.blanked;
 
   if (eval.no_fp) return res;
   res.fp_tap = int(pos / 64);
@@ -273,7 +282,7 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, 
 
 void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt,
                       const SfdEvt& sfd_evt, uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker,
-                      bool noncoh_sum, const StsEnergy& energy, bool abort) {
+                      bool noncoh_sum, const StsEnergy& energy, const StsBlank& blank, bool abort) {
   if (abort) {
     receiving_ = false;
     kept_.clear();
@@ -332,6 +341,7 @@ void FirstPath::cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const A
       } else {
         last_sts_eval = eval;
         sts_energy = energy;
+        sts_blank = blank;
         result_ = sts_result(eval, win_base, slip_, frac_sum, frac_rmarker);
         done_cycle_ = t + 58;
       }

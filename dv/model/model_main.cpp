@@ -120,6 +120,10 @@ void print_trace(const Model& m, bool full) {
   std::printf("pulse energy");
   for (uint64_t energy : m.corr.energy) std::printf(" %llu", (unsigned long long)energy);
   std::printf("\n");
+  std::printf("blanked samples of the first-path taps %u, least %u, blanked %d\n", f.blank_fp, f.blank_min, f.blanked);
+  std::printf("blanked samples");
+  for (uint32_t count : m.corr.blank) std::printf(" %u", count);
+  std::printf("\n");
 }
 
 void print_cir(const Model& m) {
@@ -237,8 +241,8 @@ int check_units(const Model& m) {
       seg = p.seg;
       last = p.n == m.cfg.seg_len * 64 - 1;
     }
-    if (cuwb_model_corr_cycle(s.valid, int(s.chip), int(s.s0.re), int(s.s0.im), int(s.s1.re), int(s.s1.im), deliver,
-                              pol, seg, 0, last, int(m.feed.win_base() & 1))) {
+    if (cuwb_model_corr_cycle(s.valid, int(s.chip), int(s.s0.re), int(s.s0.im), int(s.s1.re), int(s.s1.im), s.blank,
+                              deliver, pol, seg, 0, last, int(m.feed.win_base() & 1))) {
       int bank = cuwb_model_corr_ready(0);
       corr_ok &= segment < m.comb.segments.size();
       for (int k = 0; k < NTAP && corr_ok; ++k)
@@ -250,13 +254,21 @@ int check_units(const Model& m) {
   }
   verdict(corr_ok && segment == m.comb.segments.size(), "sts_corr banks");
   bool energy_ok = true;
-  for (int r = 0; r < STS_E_TAPS; ++r) energy_ok &= cuwb_model_corr_energy(r) == m.corr.energy[r];
+  for (int r = 0; r < STS_E_TAPS; ++r)
+    energy_ok &= cuwb_model_corr_energy(r) == m.corr.energy[r] && cuwb_model_corr_energy_out(r) == m.corr.energy[r];
   verdict(energy_ok, "sts_corr pulse energy");
+  bool blank_ok = true;
+  for (int r = 0; r < STS_E_TAPS; ++r)
+    blank_ok &= cuwb_model_corr_blank(r) == m.corr.blank[r] && cuwb_model_corr_blank_out(r) == m.corr.blank[r];
+  verdict(blank_ok, "sts_corr blanked samples");
 
   // first path on the final cir
   cuwb_model_fp_start(1);
   cuwb_model_fp_reference(m.result.pre_none, int(m.fp.frozen_pow), m.fp.frozen_count, m.result.noncoh);
-  for (int r = 0; r < STS_E_TAPS; ++r) cuwb_model_fp_energy(r, cuwb_model_corr_energy(r));
+  for (int r = 0; r < STS_E_TAPS; ++r) {
+    cuwb_model_fp_energy(r, cuwb_model_corr_energy(r));
+    cuwb_model_fp_blank(r, cuwb_model_corr_blank(r));
+  }
   for (int k = 0; k < NTAP; ++k) {
     const Cplx& a = m.comb.coh[k];
     unsigned long long power = m.result.noncoh ? m.comb.noncoh[k] : (unsigned long long)(a.re * a.re + a.im * a.im);

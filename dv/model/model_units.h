@@ -16,14 +16,17 @@ struct ChipRecord {
   std::vector<Cplx> s0;
   std::vector<Cplx> s1;
   std::vector<uint8_t> present;
+  std::vector<uint8_t> blank;
 
   void clear() {
     s0.clear();
     s1.clear();
     present.clear();
+    blank.clear();
   }
-  void put(uint32_t chip, const Cplx& a, const Cplx& b);
+  void put(uint32_t chip, const Cplx& a, const Cplx& b, bool blanked);
   bool has(int64_t chip) const { return chip >= 0 && uint64_t(chip) < present.size() && present[chip]; }
+  bool blanked(int64_t chip) const { return has(chip) && blank[chip]; }
   Cplx sample(int64_t index) const;
 };
 
@@ -428,8 +431,11 @@ struct FpResult {
   int level_sts = 0;
   bool short_sts = false;
   bool incoherent = false;
+  bool blanked = false;
   bool cons_other = false;
   uint64_t energy = 0;
+  uint32_t blank_fp = 0;
+  uint32_t blank_min = 0;
   int fp_index = 0;
   int pos = 0;
   int64_t frac_term = 0;
@@ -457,13 +463,14 @@ uint32_t pack_power(unsigned __int128 power);
 unsigned __int128 lin_power(uint32_t code);
 
 using StsEnergy = std::array<uint64_t, STS_E_TAPS>;
+using StsBlank = std::array<uint32_t, STS_E_TAPS>;
 
 class FirstPath {
  public:
   void arm(const Config& config);
   void cycle(int64_t t, const CirBeat& pre, const CirBeat& sts, const AcqEvt& acq_evt, const SfdEvt& sfd_evt,
              uint32_t win_base, int slip, uint64_t frac_sum, unsigned frac_rmarker, bool noncoh,
-             const StsEnergy& energy, bool abort);
+             const StsEnergy& energy, const StsBlank& blank, bool abort);
   PreFp pre_fp(int64_t t) const;
   bool done(int64_t t) const { return done_cycle_ == t; }
   const FpResult& result() const { return result_; }
@@ -493,6 +500,7 @@ class FirstPath {
   int frozen_count = 0;
   bool noncoh = false;
   StsEnergy sts_energy{};
+  StsBlank sts_blank{};
   int64_t freeze_cycle = -1;
   std::vector<std::pair<int64_t, int>> pre_results;
   std::vector<int64_t> pre_ends;
@@ -617,12 +625,24 @@ class StsCorr {
   void add_pulse(const Smp& smp, const Pulse& pulse);
 
   std::array<std::vector<Cplx>, 2> banks{std::vector<Cplx>(NTAP), std::vector<Cplx>(NTAP)};
+  // sums of the samples added so far, and o_energy and o_blank as seen in the cycle last stepped
   StsEnergy energy{};
+  StsBlank blank{};
+  StsEnergy energy_out{};
+  StsBlank blank_out{};
   std::vector<std::pair<int64_t, uint32_t>> placed;
   int discarded = 0;
 
  private:
+  struct LaneAdd {
+    int64_t cycle;
+    int tap;
+    uint64_t energy;
+    uint32_t blanked;
+  };
   void close_window(int64_t t, const SlotPulse& pulse);
+  void lane_zero(int64_t t, uint32_t chip);
+  void add_sample(int64_t t, int tap, int64_t index);
 
   Config cfg_;
   const ChipRecord* record_ = nullptr;
@@ -634,6 +654,10 @@ class StsCorr {
   SlotPulse waiting_pulse_;
   std::deque<SlotPulse> open_;
   std::map<int64_t, BankReady> ready_;
+  bool have_prev_ = false;
+  uint32_t prev_chip_ = 0;
+  int64_t last_handoff_ = -1;
+  std::deque<LaneAdd> pending_;
 };
 
 struct CombResult {
