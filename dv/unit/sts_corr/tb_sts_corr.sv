@@ -18,6 +18,7 @@ interface sts_corr_if (
   acc_cplx_t bank_rd_data;
   bank_rel_t bank_rel;
   sts_energy_t energy;
+  sts_blank_t blank;
   logic      idle;
 endinterface
 
@@ -30,19 +31,31 @@ package tb_sts_corr_pkg;
   import "DPI-C" function void cuwb_model_cfg_write(input int addr, input int unsigned data);
   import "DPI-C" function void cuwb_model_corr_start();
   import "DPI-C" function int cuwb_model_corr_cycle(
-    input int valid, input int chip, input int re0, input int im0, input int re1, input int im1,
+    input int valid, input int chip, input int re0, input int im0, input int re1, input int im1, input int blank,
     input int pulse_valid, input int pol, input int seg, input int first, input int last, input int odd);
   import "DPI-C" function int cuwb_model_corr_bank(input int bank, input int tap, input int field);
   import "DPI-C" function void cuwb_model_corr_release(input int bank);
   import "DPI-C" function int cuwb_model_corr_ready(input int field);
   import "DPI-C" function longint unsigned cuwb_model_corr_energy(input int tap);
+  import "DPI-C" function longint unsigned cuwb_model_corr_energy_out(input int tap);
+  import "DPI-C" function int unsigned cuwb_model_corr_blank(input int tap);
+  import "DPI-C" function int unsigned cuwb_model_corr_blank_out(input int tap);
 
   localparam int REG_STS_CFG = 'h054;
 
   typedef longint unsigned energy_t[STS_E_TAPS];
+  typedef int unsigned blank_t[STS_E_TAPS];
 
-  // states of o_energy, cleared after arm, abort and reset, partial sums up
-  // to the hand-off of the last segment, then final
+  // how i_smp.blank is drawn
+  typedef enum int {
+    BLANK_NONE,
+    BLANK_RUNS,
+    BLANK_LOCKED,
+    BLANK_ALL
+  } blank_mode_e;
+
+  // states of o_energy and o_blank, cleared after arm, abort and reset,
+  // partial sums up to the hand-off of the last segment, then final
   typedef enum int {
     ENERGY_CLEARED,
     ENERGY_ARMED,
@@ -71,6 +84,10 @@ package tb_sts_corr_pkg;
     int stop_after_last = -1;
     bit stop_by_reset = 1'b0;
     bit skip_chip[int unsigned];
+    blank_mode_e blank_mode = BLANK_NONE;
+    int unsigned blank_rate;
+    int unsigned blank_run = 1;
+    bit blank_chip[int unsigned];
 
     function void steady_stream();
       drop_rate = 0;
@@ -109,6 +126,7 @@ package tb_sts_corr_pkg;
     int stream_im0[$];
     int stream_re1[$];
     int stream_im1[$];
+    bit stream_blank[$];
 
     // feed emulation
     int unsigned total_pulses;
@@ -156,6 +174,15 @@ package tb_sts_corr_pkg;
     int energy_even_inserts;
     int energy_drops;
 
+    // blanked samples
+    blank_t blank_final;
+    blank_t blank_seen;
+    int blank_finals;
+    int blank_odd_inserts;
+    int blank_even_inserts;
+    int blank_drops;
+    int blank_uneven;
+
     function new(virtual sts_corr_if vif, scoreboard sb, int unsigned seed);
       this.vif = vif;
       this.sb = sb;
@@ -195,6 +222,27 @@ package tb_sts_corr_pkg;
       return random.range(-SMP_LIMIT, SMP_LIMIT);
     endfunction
 
+    // Runs may start on any cycle, so some cover drops, and the locked mode
+    // blanks the same chip phases of every pulse period.
+    function bit draw_blank(corr_packet pkt, int unsigned chip, ref int run_left);
+      if (pkt.blank_chip.exists(chip)) return 1'b1;
+      case (pkt.blank_mode)
+        BLANK_ALL: return 1'b1;
+        BLANK_NONE: return 1'b0;
+        BLANK_LOCKED: begin
+          if (run_left == 0 && chip % PULSE_SPACING == pkt.blank_rate % PULSE_SPACING && random.chance_per_10000(9000))
+            run_left = random.range(1, int'(pkt.blank_run));
+        end
+        default: begin
+          if (run_left == 0 && random.chance_per_10000(int'(pkt.blank_rate)))
+            run_left = random.range(1, int'(pkt.blank_run));
+        end
+      endcase
+      if (run_left == 0) return random.chance_per_10000(100);
+      run_left--;
+      return 1'b1;
+    endfunction
+
     // Inserts are made dense near every segment head so that the first
     // pulse of a segment meets skipped chips.
     function void plan_stream(corr_packet pkt, int cycles);
@@ -202,12 +250,14 @@ package tb_sts_corr_pkg;
       int unsigned last_due = due_chip(pkt, pkt.seg_count * pkt.seg_pulses() - 1);
       int last_valid = -1;
       int unsigned held_chip = chip;
+      int run_left = 0;
       stream_valid.delete();
       stream_chip.delete();
       stream_re0.delete();
       stream_im0.delete();
       stream_re1.delete();
       stream_im1.delete();
+      stream_blank.delete();
       chip_cycle.delete();
       stream_inserts = 0;
       stream_drops = 0;
@@ -231,6 +281,7 @@ package tb_sts_corr_pkg;
         stream_im0.push_back(sample(pkt));
         stream_re1.push_back(sample(pkt));
         stream_im1.push_back(sample(pkt));
+        stream_blank.push_back(draw_blank(pkt, chip, run_left));
         if (valid) begin
           last_valid = t;
           held_chip = chip;
@@ -256,6 +307,7 @@ package tb_sts_corr_pkg;
       expect_idle = 1'b1;
       have_prev_chip = 1'b0;
       energy_state = ENERGY_CLEARED;
+      blank_seen = '{default: 0};
     endtask
 
     function void start_packet(corr_packet pkt);
@@ -397,32 +449,71 @@ package tb_sts_corr_pkg;
       return sum;
     endfunction
 
+    // B[r] counted the same way, from the blank bit of the cycle that carried the chip
+    function blank_t chapter_blank();
+      blank_t count = '{default: 0};
+      foreach (window_starts[p])
+        for (int r = 0; r < STS_E_TAPS; r++) begin
+          int unsigned index = window_starts[p] + r;
+          if (chip_cycle.exists(index >> 1) && stream_blank[chip_cycle[index >> 1]]) count[r]++;
+        end
+      return count;
+    endfunction
+
     function void take_energy(corr_packet pkt);
       energy_t chapter = chapter_energy();
+      blank_t counted = chapter_blank();
       int differ = 0;
+      int differ_blank = 0;
       bit same = 1'b1;
+      bit same_blank = 1'b1;
+      bit uneven = 1'b0;
+      bit any_blank = 1'b0;
       foreach (energy_final[r]) begin
         energy_final[r] = cuwb_model_corr_energy(r);
+        blank_final[r] = cuwb_model_corr_blank(r);
         if (energy_final[r] != chapter[r]) begin
           differ = r;
           same = 1'b0;
         end
+        if (blank_final[r] != counted[r]) begin
+          differ_blank = r;
+          same_blank = 1'b0;
+        end
+        if (blank_final[r] != blank_final[0]) uneven = 1'b1;
+        if (blank_final[r] != 0) any_blank = 1'b1;
       end
       sb.check(same, $sformatf("model energy E[%0d] %0d, chapter sum %0d", differ, energy_final[differ],
                                chapter[differ]));
+      sb.check(same_blank, $sformatf("model blanked samples B[%0d] %0d, chapter count %0d", differ_blank,
+                                     blank_final[differ_blank], counted[differ_blank]));
       energy_state = ENERGY_FINAL;
       energy_finals++;
       if (stream_inserts > 0 && pkt.win_base[0]) energy_odd_inserts++;
       if (stream_inserts > 0 && !pkt.win_base[0]) energy_even_inserts++;
       if (stream_drops > 0) energy_drops++;
+      if (any_blank) begin
+        blank_finals++;
+        if (stream_inserts > 0 && pkt.win_base[0]) blank_odd_inserts++;
+        if (stream_inserts > 0 && !pkt.win_base[0]) blank_even_inserts++;
+        if (stream_drops > 0) blank_drops++;
+        if (uneven) blank_uneven++;
+      end
     endfunction
 
-    function void check_energy();
+    // In a cycle that the model stepped, both outputs must equal its view of
+    // them. The other cycles are the arm, abort and reset cycles and those
+    // after the last release.
+    function void check_energy(bit stepped);
       sts_energy_t got = vif.energy;
+      sts_blank_t got_blank = vif.blank;
       int wrong = -1;
+      int wrong_blank = -1;
       string expected;
+      string expected_blank;
       for (int r = STS_E_TAPS - 1; r >= 0; r--) begin
         longint unsigned value = longint'(got[r]);
+        int unsigned count = int'(got_blank[r]);
         if (energy_state inside {ENERGY_CLEARED, ENERGY_ARMED} && value != 0) begin
           wrong = r;
           expected = "zero";
@@ -432,10 +523,29 @@ package tb_sts_corr_pkg;
         end else if (energy_state == ENERGY_FINAL && value != energy_final[r]) begin
           wrong = r;
           expected = $sformatf("model %0d", energy_final[r]);
+        end else if (stepped && value != cuwb_model_corr_energy_out(r)) begin
+          wrong = r;
+          expected = $sformatf("model %0d in this cycle", cuwb_model_corr_energy_out(r));
+        end
+        if (energy_state inside {ENERGY_CLEARED, ENERGY_ARMED} && count != 0) begin
+          wrong_blank = r;
+          expected_blank = "zero";
+        end else if (energy_state inside {ENERGY_PARTIAL, ENERGY_FINAL} && count < blank_seen[r]) begin
+          wrong_blank = r;
+          expected_blank = $sformatf("at least the earlier %0d", blank_seen[r]);
+        end else if (energy_state == ENERGY_FINAL && count != blank_final[r]) begin
+          wrong_blank = r;
+          expected_blank = $sformatf("model %0d", blank_final[r]);
+        end else if (stepped && count != cuwb_model_corr_blank_out(r)) begin
+          wrong_blank = r;
+          expected_blank = $sformatf("model %0d in this cycle", cuwb_model_corr_blank_out(r));
         end
       end
       sb.check(wrong < 0, $sformatf("energy E[%0d] %0d, expected %s", wrong, wrong < 0 ? 0 : got[wrong], expected));
+      sb.check(wrong_blank < 0, $sformatf("blanked samples B[%0d] %0d, expected %s", wrong_blank,
+                                          wrong_blank < 0 ? 0 : got_blank[wrong_blank], expected_blank));
       foreach (energy_seen[r]) energy_seen[r] = longint'(got[r]);
+      foreach (blank_seen[r]) blank_seen[r] = int'(got_blank[r]);
     endfunction
 
     // Runs one packet from reset release to the release of its last bank.
@@ -457,13 +567,14 @@ package tb_sts_corr_pkg;
         bank_rd_t rd;
         bank_rel_t rel;
         int ready = 0;
+        bit stepped = 1'b0;
         sb.cycle++;
 
         // stream
         smp.valid = stream_valid[t];
         smp.chip = CHIP_W'(stream_chip[t]);
         smp.frac = FRAC_W'(random.next());
-        smp.blank = 1'b0;
+        smp.blank = stream_blank[t];
         smp.s0.re = SMP_W'(stream_re0[t]);
         smp.s0.im = SMP_W'(stream_im0[t]);
         smp.s1.re = SMP_W'(stream_re1[t]);
@@ -492,8 +603,9 @@ package tb_sts_corr_pkg;
         if (armed && !stopped && t > arm_cycle && done_cycle < 0) begin
           pulse = feed_pulse(pkt, smp.valid, smp.chip);
           ready = cuwb_model_corr_cycle(smp.valid, int'(smp.chip), stream_re0[t], stream_im0[t],
-                                        stream_re1[t], stream_im1[t], pulse.valid, pulse.pol,
+                                        stream_re1[t], stream_im1[t], smp.blank, pulse.valid, pulse.pol,
                                         int'(pulse.seg), pulse.first, pulse.last, pulse.odd);
+          stepped = 1'b1;
         end
         if (pkt.stray_after_end && done_cycle >= 0 && t >= done_cycle + 5 && t < done_cycle + 40 && smp.valid &&
             stream_chip[t] % 8 == 0) begin
@@ -545,7 +657,7 @@ package tb_sts_corr_pkg;
                                vif.bank_rd_data.re, vif.bank_rd_data.im, pipe_re[2], pipe_im[2]));
           end
           sb.check(vif.idle == expect_idle, $sformatf("idle %0d, expected %0d", vif.idle, expect_idle));
-          check_energy();
+          check_energy(stepped);
         end
 
         @(posedge vif.clk);
@@ -567,7 +679,7 @@ package tb_sts_corr_pkg;
           repeat (3) begin
             #3;
             sb.check(!vif.bank.ready, "bank ready during reset");
-            check_energy();
+            check_energy(1'b0);
             @(posedge vif.clk);
             #1;
           end
@@ -575,7 +687,7 @@ package tb_sts_corr_pkg;
           expect_idle = 1'b1;
           drop_banks();
           sb.check(vif.idle == 1'b1, "idle in the first cycle after reset");
-          check_energy();
+          check_energy(1'b0);
           return;
         end
         if (done_cycle >= 0 && t >= done_cycle + (pkt.stray_after_end ? 300 : 40)) return;
@@ -610,6 +722,7 @@ module tb_sts_corr;
     .o_bank_rd_data(bus.bank_rd_data),
     .i_bank_rel    (bus.bank_rel),
     .o_energy      (bus.energy),
+    .o_blank       (bus.blank),
     .o_idle        (bus.idle)
   );
 
@@ -635,10 +748,10 @@ module tb_sts_corr;
     if (complete)
       sb.check(env.energy_finals == finals + 1, "energy of a whole packet not compared at its last hand-off");
     $display("%s", $sformatf({"%-16s seed %0d segs %0d gap %0d base %0d: %0d banks, %0d non-zero taps, ",
-                              "%0d inserts, %0d drops, E[0] %0d, %0d checks, %0d failed"}, name, seed,
+                              "%0d inserts, %0d drops, E[0] %0d, B[0] %0d, %0d checks, %0d failed"}, name, seed,
                              pkt.seg_count, pkt.gap_chips(), pkt.win_base, env.banks_handed, env.taps_nonzero,
-                             env.stream_inserts, env.stream_drops, env.energy_seen[0], sb.test_checks(),
-                             sb.test_failures()));
+                             env.stream_inserts, env.stream_drops, env.energy_seen[0], env.blank_seen[0],
+                             sb.test_checks(), sb.test_failures()));
   endtask
 
   function automatic int unsigned random_base(int unsigned seed);
@@ -657,6 +770,9 @@ module tb_sts_corr;
     pkt.insert_rate = random.range(0, 60);
     pkt.head_insert_rate = random.chance_per_10000(5000) ? random.range(100, 1500) : 0;
     pkt.full_scale = random.next() % 2;
+    pkt.blank_mode = blank_mode_e'(random.range(0, 2));
+    pkt.blank_rate = random.range(10, 400);
+    pkt.blank_run = random.range(1, 40);
     return pkt;
   endfunction
 
@@ -685,6 +801,7 @@ module tb_sts_corr;
     pkt.gap = 0;
     pkt.win_base = 601;
     pkt.steady_stream();
+    pkt.blank_mode = BLANK_LOCKED;
     run("odd_overlap", seed + 2, pkt);
 
     // inserts and drops inside the first pulse of every segment
@@ -694,26 +811,84 @@ module tb_sts_corr;
     pkt.win_base = 777;
     pkt.head_insert_rate = 1500;
     pkt.drop_rate = 200;
+    pkt.blank_mode = BLANK_RUNS;
     run("head_insert_odd", seed + 3, pkt);
     pkt = make(seed + 4);
     pkt.seg_count = 2;
     pkt.win_base = 500;
     pkt.head_insert_rate = 1500;
     pkt.drop_rate = 200;
+    pkt.blank_mode = BLANK_LOCKED;
     run("head_insert_even", seed + 4, pkt);
 
     // Single inserts with an odd window, one at every chip position of a
-    // window, then one that skips the last chip of a segment before its hand-off.
+    // window, then one that skips the last chip of a segment before its
+    // hand-off. The chips on both sides of a skipped chip are blanked, so
+    // the s1 ahead of it carries a blank into the late add of the even taps.
     pkt = make(seed + 17);
     pkt.seg_count = 2;
     pkt.gap = 3;
     pkt.win_base = 603;
     pkt.start_chip = 0;
     pkt.steady_stream();
-    for (int j = 0; j < 8; j++) pkt.skip_chip[pkt.window_chip(0, 40 + 3 * j) + 9 * j] = 1'b1;
+    pkt.blank_mode = BLANK_NONE;
+    for (int j = 0; j < 8; j++) begin
+      int unsigned skipped;
+      skipped = pkt.window_chip(0, 40 + 3 * j) + 9 * j;
+      pkt.skip_chip[skipped] = 1'b1;
+      pkt.blank_chip[skipped - 1] = 1'b1;
+      pkt.blank_chip[skipped + 1] = 1'b1;
+    end
     pkt.skip_chip[pkt.window_chip(0, pkt.seg_pulses() - 1) + 127] = 1'b1;
     pkt.skip_chip[pkt.window_chip(1, 100) + 7] = 1'b1;
+    pkt.blank_chip[pkt.window_chip(1, 100) + 6] = 1'b1;
     run("insert_odd", seed + 17, pkt);
+
+    // the same with an even window, where a skipped chip leaves no late add
+    pkt = make(seed + 50);
+    pkt.seg_count = 1;
+    pkt.win_base = 604;
+    pkt.start_chip = 0;
+    pkt.steady_stream();
+    pkt.blank_mode = BLANK_NONE;
+    for (int j = 0; j < 8; j++) begin
+      int unsigned skipped;
+      skipped = pkt.window_chip(0, 40 + 3 * j) + j;
+      pkt.skip_chip[skipped] = 1'b1;
+      pkt.blank_chip[skipped - 1] = 1'b1;
+      pkt.blank_chip[skipped + 1] = 1'b1;
+    end
+    run("insert_even", seed + 50, pkt);
+
+    // blanking locked to the pulses with inserts and drops, odd and even
+    pkt = make(seed + 51);
+    pkt.seg_count = 2;
+    pkt.win_base = 901;
+    pkt.insert_rate = 300;
+    pkt.drop_rate = 300;
+    pkt.blank_mode = BLANK_LOCKED;
+    pkt.blank_rate = 3;
+    pkt.blank_run = 2;
+    run("blank_locked_odd", seed + 51, pkt);
+    pkt = make(seed + 52);
+    pkt.seg_count = 2;
+    pkt.win_base = 900;
+    pkt.insert_rate = 300;
+    pkt.drop_rate = 300;
+    pkt.blank_mode = BLANK_LOCKED;
+    pkt.blank_rate = 6;
+    pkt.blank_run = 3;
+    run("blank_locked_even", seed + 52, pkt);
+
+    // long runs of blanked chips over inserts at the segment heads
+    pkt = make(seed + 53);
+    pkt.seg_count = 3;
+    pkt.win_base = 333;
+    pkt.head_insert_rate = 1000;
+    pkt.blank_mode = BLANK_RUNS;
+    pkt.blank_rate = 300;
+    pkt.blank_run = 200;
+    run("blank_runs_odd", seed + 53, pkt);
 
     // window base already passed when the stream starts
     pkt = make(seed + 5);
@@ -785,6 +960,7 @@ module tb_sts_corr;
     pkt.gap = 0;
     pkt.win_base = 411;
     pkt.extra_rate = 2000;
+    pkt.blank_mode = BLANK_RUNS;
     run("extra_odd", seed + 14, pkt);
     pkt = make(seed + 15);
     pkt.seg_count = 2;
@@ -817,11 +993,15 @@ module tb_sts_corr;
     pkt.arm_at = 0;
     pkt.full_scale = 2;
     pkt.steady_stream();
+    pkt.blank_mode = BLANK_ALL;
     run("energy_max", seed + 30, pkt);
     foreach (env.energy_seen[r])
       sb.check(env.energy_seen[r] == 64'd65536 * 2 * SMP_LIMIT * SMP_LIMIT,
                $sformatf("largest energy E[%0d] %0d, expected %0d", r, env.energy_seen[r],
                          64'd65536 * 2 * SMP_LIMIT * SMP_LIMIT));
+    foreach (env.blank_seen[r])
+      sb.check(env.blank_seen[r] == 65536,
+               $sformatf("largest count B[%0d] %0d, expected 65536", r, env.blank_seen[r]));
 
     // random packets
     for (int k = 0; k < 4; k++) begin
@@ -836,6 +1016,15 @@ module tb_sts_corr;
                        env.energy_finals, env.energy_odd_inserts, env.energy_even_inserts, env.energy_drops));
     $display("energy_coverage  energy compared in %0d packets, with inserts odd %0d even %0d, with drops %0d",
              env.energy_finals, env.energy_odd_inserts, env.energy_even_inserts, env.energy_drops);
+
+    // blanked samples compared in the same ways, and with phases that differ
+    sb.begin_test("blank_coverage");
+    sb.check(env.blank_odd_inserts > 0 && env.blank_even_inserts > 0 && env.blank_drops > 0 && env.blank_uneven > 0,
+             $sformatf("blanks compared in %0d packets, with inserts odd %0d even %0d, with drops %0d, uneven %0d",
+                       env.blank_finals, env.blank_odd_inserts, env.blank_even_inserts, env.blank_drops,
+                       env.blank_uneven));
+    $display("blank_coverage   blanks compared in %0d packets, with inserts odd %0d even %0d, with drops %0d, uneven %0d",
+             env.blank_finals, env.blank_odd_inserts, env.blank_even_inserts, env.blank_drops, env.blank_uneven);
     sb.end_run("sts_corr unit test");
   end
 
