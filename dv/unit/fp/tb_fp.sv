@@ -19,6 +19,7 @@ interface fp_if (
   fe_evt_t   fe_evt;
   logic      noncoh;
   sts_energy_t sts_energy;
+  sts_blank_t sts_blank;
   pre_fp_t   pre_fp;
   fp_res_t   res;
 endinterface
@@ -42,6 +43,7 @@ package tb_fp_pkg;
       input int frac_rmarker, input int noncoh);
   import "DPI-C" function longint cuwb_model_fp_out(input int field);
   import "DPI-C" function void cuwb_model_fp_energy(input int tap, input longint unsigned energy);
+  import "DPI-C" function void cuwb_model_fp_blank(input int tap, input int unsigned count);
 
   localparam int REG_PRE_CFG = 'h040;
   localparam int REG_PRE_CODE0 = 'h080;
@@ -86,6 +88,9 @@ package tb_fp_pkg;
   localparam int OUT_INCOHERENT = 20;
   localparam int OUT_ENERGY = 21;
   localparam int OUT_INDEX = 22;
+  localparam int OUT_BLANKED = 23;
+  localparam int OUT_BLANK_FP = 24;
+  localparam int OUT_BLANK_MIN = 25;
 
   localparam int COH_MIN = 192;
   localparam longint unsigned ENERGY_MAX = (64'd1 << STS_E_W) - 1;
@@ -98,6 +103,20 @@ package tb_fp_pkg;
   localparam int COH_EDGE_CLEAR = 2;
   localparam int COH_EDGE_SET = 3;
 
+  localparam int BLANK_SHARE = 16;
+  localparam int BLANK_MAX = (1 << STS_B_W) - 1;
+
+  // how the blanked samples are drawn against the limit S * Np / BLANK_SHARE
+  localparam int BLANK_ANY = -2;
+  localparam int BLANK_RANDOM = -1;
+  localparam int BLANK_FAR_CLEAR = 0;
+  localparam int BLANK_FAR_SET = 1;
+  localparam int BLANK_EDGE_CLEAR = 2;
+  localparam int BLANK_EDGE_SET = 3;
+
+  // first-path taps whose neighbours wrap around the 16 elements
+  localparam int BLANK_TAPS[4] = '{0, 15, 16, 255};
+
   // fixed latencies after the last tap of a pass
   localparam int PRE_DONE = 36;
   localparam int PRE_READY = 37;
@@ -106,6 +125,7 @@ package tb_fp_pkg;
   localparam longint unsigned POW_MAX = (64'd1 << POW_W) - 1;
 
   typedef longint unsigned energy_t[STS_E_TAPS];
+  typedef int unsigned blank_t[STS_E_TAPS];
 
   // LG of pack(x)
   function automatic int log_code(longint unsigned x);
@@ -137,6 +157,21 @@ package tb_fp_pkg;
   // the sixth condition of the consistency flag
   function automatic bit incoherent(int fp_pow, longint unsigned energy);
     return log_code(lin_code(fp_pow)) < log_code(energy) + COH_MIN;
+  endfunction
+
+  function automatic int unsigned any_blank(rng random);
+    return (random.next() & BLANK_MAX) >> random.range(0, STS_B_W - 1);
+  endfunction
+
+  // Bf, Bmin and the seventh condition for first-path tap j
+  function automatic bit blanked(blank_t counts, int j, int unsigned pulses, output int unsigned fp_count,
+                                 output int unsigned least);
+    fp_count = counts[(j + 15) % STS_E_TAPS];
+    if (counts[j % STS_E_TAPS] > fp_count) fp_count = counts[j % STS_E_TAPS];
+    if (counts[(j + 1) % STS_E_TAPS] > fp_count) fp_count = counts[(j + 1) % STS_E_TAPS];
+    least = counts[0];
+    foreach (counts[r]) if (counts[r] < least) least = counts[r];
+    return BLANK_SHARE * (longint'(fp_count) - longint'(least)) > longint'(pulses);
   endfunction
 
   // configuration of one packet, kept as register fields
@@ -302,10 +337,14 @@ package tb_fp_pkg;
     bit abort[$];
     int reset_at = -1;
 
-    // i_sts_energy, held around the STS pass and random elsewhere
+    // i_sts_energy and i_sts_blank, held around the STS pass and random elsewhere
     energy_t energy;
+    blank_t blank;
     int energy_from = -1;
     int energy_until = -1;
+
+    // first-path tap of the STS pass, as the model finds it before the run
+    int fp_index = -1;
 
     function void idle(int cycles);
       repeat (cycles) begin
@@ -392,6 +431,7 @@ package tb_fp_pkg;
     rng random;
     rng extra;
     rng junk;
+    rng blanks;
     fp_config cfg;
 
     // combining mode of the STS pass, random in every other cycle
@@ -408,6 +448,19 @@ package tb_fp_pkg;
     int coh_clear;
     int coh_edge_set;
     int coh_edge_clear;
+
+    // results whose flag the blanking test decided, in all and at the limit,
+    // by first-path tap, by the position of Bmin and with Bf on a wrapped element
+    blank_t sts_blank;
+    int blank_set;
+    int blank_clear;
+    int blank_edge_set;
+    int blank_edge_clear;
+    int blank_tap_set[4];
+    int blank_tap_clear[4];
+    int blank_least_at[STS_E_TAPS];
+    int blank_wrap_set;
+    int blank_wrap_clear;
 
     // feed values held through the packet
     int unsigned win_base;
@@ -457,6 +510,7 @@ package tb_fp_pkg;
       vif.fe_evt = '0;
       vif.noncoh = 1'b0;
       vif.sts_energy = '0;
+      vif.sts_blank = '0;
     endfunction
 
     function void clear_expected();
@@ -498,6 +552,7 @@ package tb_fp_pkg;
       bit short_sts = cuwb_model_fp_out(OUT_SHORT) != 0;
       bit other = cuwb_model_fp_out(OUT_OTHER) != 0;
       bit coh = cuwb_model_fp_out(OUT_INCOHERENT) != 0;
+      bit blank_flag = cuwb_model_fp_out(OUT_BLANKED) != 0;
       longint unsigned ef = longint'(cuwb_model_fp_out(OUT_ENERGY));
       r.no_fp = cuwb_model_fp_out(OUT_NO_FP) != 0;
       r.inconsistent = cuwb_model_fp_out(OUT_INCONSISTENT) != 0;
@@ -510,8 +565,8 @@ package tb_fp_pkg;
       r.quality = int'(cuwb_model_fp_out(OUT_QUALITY));
       r.pre_fp = int'(cuwb_model_fp_out(OUT_PRE_FP));
       r.ts_rel = cuwb_model_fp_out(OUT_TS_REL);
-      if (!other && short_sts && !coh) level_short++;
-      if (!other && !short_sts && !coh) level_kept++;
+      if (!other && short_sts && !coh && !blank_flag) level_short++;
+      if (!other && !short_sts && !coh && !blank_flag) level_kept++;
 
       // the coherence test again, on the element this testbench drove
       if (!r.no_fp) begin
@@ -522,11 +577,54 @@ package tb_fp_pkg;
         sb.check(ef == driven && coh == rule,
                  $sformatf("model Ef %0d incoherent %0d, testbench E[%0d] %0d incoherent %0d", ef, coh,
                            fp_index % STS_E_TAPS, driven, rule));
-        if (!other && !short_sts) begin
+        if (!other && !short_sts && !blank_flag) begin
           if (rule) coh_set++;
           else coh_clear++;
           if (margin == 1) coh_edge_set++;
           if (margin == 0) coh_edge_clear++;
+        end
+      end
+
+      // the blanking test again, on the elements this testbench drove
+      if (!r.no_fp) begin
+        int j = int'(cuwb_model_fp_out(OUT_INDEX));
+        int unsigned pulses = cfg.seg_count * 64 * cfg.seg_len;
+        int unsigned fp_count;
+        int unsigned least;
+        int least_at = -1;
+        int least_ties = 0;
+        int most_at = -1;
+        int most_ties = 0;
+        bit rule = blanked(sts_blank, j, pulses, fp_count, least);
+        longint excess = BLANK_SHARE * (longint'(fp_count) - longint'(least)) - longint'(pulses);
+        sb.check(blank_flag == rule && cuwb_model_fp_out(OUT_BLANK_FP) == longint'(fp_count) &&
+                 cuwb_model_fp_out(OUT_BLANK_MIN) == longint'(least),
+                 $sformatf("model Bf %0d Bmin %0d blanked %0d, testbench j %0d Bf %0d Bmin %0d blanked %0d",
+                           cuwb_model_fp_out(OUT_BLANK_FP), cuwb_model_fp_out(OUT_BLANK_MIN), blank_flag, j,
+                           fp_count, least, rule));
+        foreach (sts_blank[k])
+          if (sts_blank[k] == least) begin
+            least_at = k;
+            least_ties++;
+          end
+        for (int d = -1; d <= 1; d++)
+          if (sts_blank[(j + 16 + d) % STS_E_TAPS] == fp_count) begin
+            most_at = d;
+            most_ties++;
+          end
+        if (!other && !short_sts && !coh) begin
+          if (rule) blank_set++;
+          else blank_clear++;
+          if (excess == BLANK_SHARE) blank_edge_set++;
+          if (excess == 0) blank_edge_clear++;
+          foreach (BLANK_TAPS[k])
+            if (j == BLANK_TAPS[k] && excess == BLANK_SHARE) blank_tap_set[k]++;
+            else if (j == BLANK_TAPS[k] && excess == 0) blank_tap_clear[k]++;
+          if (least_ties == 1) blank_least_at[least_at]++;
+          if (most_ties == 1 && (j % STS_E_TAPS == 0 && most_at == -1 || j % STS_E_TAPS == 15 && most_at == 1)) begin
+            if (excess == BLANK_SHARE) blank_wrap_set++;
+            if (excess == 0) blank_wrap_clear++;
+          end
         end
       end
 
@@ -564,12 +662,14 @@ package tb_fp_pkg;
       bit skip_check;
       plan.idle(STS_DONE + 21);
       sts_energy = plan.energy;
+      sts_blank = plan.blank;
       for (int t = 0; t <= last; t++) begin
         beat_t b = plan.beat[t];
         cir_t cir = '0;
         ctrl_t ctrl = '0;
         bit noncoh_in;
         sts_energy_t energy_in;
+        sts_blank_t blank_in;
         int lag_in;
         int rmarker_in;
         int slip_in;
@@ -622,6 +722,12 @@ package tb_fp_pkg;
           cuwb_model_fp_energy(r, value);
         end
         vif.sts_energy = energy_in;
+        foreach (blank_in[r]) begin
+          int unsigned value = t >= plan.energy_from && t <= plan.energy_until ? plan.blank[r] : any_blank(blanks);
+          blank_in[r] = STS_B_W'(value);
+          cuwb_model_fp_blank(r, value);
+        end
+        vif.sts_blank = blank_in;
         vif.feed_evt = '0;
         vif.feed_evt.win_base = SIDX_W'(win_base);
         vif.feed_evt.frac_sum = frac_sum;
@@ -785,6 +891,7 @@ module tb_fp;
     .i_fe_evt  (bus.fe_evt),
     .i_noncoh  (bus.noncoh),
     .i_sts_energy(bus.sts_energy),
+    .i_sts_blank(bus.sts_blank),
     .o_pre_fp  (bus.pre_fp),
     .o_res     (bus.res)
   );
@@ -836,7 +943,8 @@ module tb_fp;
     void'(plan.pass(random, shape, order, 1'b0, random.range(0, 30)));
   endfunction
 
-  function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent, int coh_mode = COH_ANY);
+  function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent, int coh_mode = COH_ANY,
+                                      int blank_mode = BLANK_ANY, int blank_side = -2, int blank_least = -1);
     int order[$];
     int first = plan.now();
     int last;
@@ -844,6 +952,7 @@ module tb_fp;
     last = plan.pass(random, shape, order, 1'b1, gap_percent);
     while (!plan.beat[first].valid) first++;
     draw_energy(plan, shape, coh_mode);
+    draw_blank(plan, env.cfg, blank_mode, blank_side, blank_least);
     plan.energy_from = first - random.range(1, 8);
     if (plan.energy_from < 1) plan.energy_from = 1;
     plan.energy_until = last + STS_DONE + 2;
@@ -871,6 +980,7 @@ module tb_fp;
     fp_pow = int'(cuwb_model_fp_result(FP_POW));
     fp_index = int'(cuwb_model_fp_result(FP_PRE_TAP));
     target = fp_index % STS_E_TAPS;
+    plan.fp_index = fp_index;
 
     // largest energy that keeps the test passed
     can_clear = !incoherent(fp_pow, 0);
@@ -914,12 +1024,49 @@ module tb_fp;
     end
   endfunction
 
+  // Blanked samples for the STS pass. Bmin sits at element least and Bf on
+  // the neighbour side of the first-path tap (-1, 0, +1), their difference
+  // drawn from the mode. Every other element lies between the two for the
+  // taps of Bf and at or above Bmin elsewhere.
+  function automatic void draw_blank(fp_schedule plan, fp_config cfg, int mode, int side, int least);
+    rng draw = env.blanks;
+    int j = plan.fp_index < 0 ? 0 : plan.fp_index;
+    int taps[3] = '{(j + 15) % STS_E_TAPS, j % STS_E_TAPS, (j + 1) % STS_E_TAPS};
+    int limit = cfg.seg_count * 64 * cfg.seg_len / BLANK_SHARE;
+    int step;
+    int low;
+
+    if (mode == BLANK_ANY) mode = draw.range(BLANK_RANDOM, BLANK_EDGE_SET);
+    if (mode == BLANK_RANDOM) begin
+      foreach (plan.blank[r]) plan.blank[r] = any_blank(draw);
+      return;
+    end
+    if (side < -1) side = draw.range(-1, 1);
+    if (least < 0) least = draw.range(0, STS_E_TAPS - 1);
+    if (taps[side + 1] == least) side = side == 1 ? -1 : side + 1;
+
+    case (mode)
+      BLANK_EDGE_CLEAR: step = limit;
+      BLANK_EDGE_SET: step = limit + 1;
+      BLANK_FAR_CLEAR: step = draw.chance(20) ? 0 : draw.range(0, limit - 1);
+      default: step = draw.chance(30) ? draw.range(limit + 2, BLANK_MAX) : draw.range(limit + 2, 4 * limit);
+    endcase
+    low = draw.chance(30) ? 0 : draw.chance(30) ? BLANK_MAX - step : draw.range(0, BLANK_MAX - step);
+
+    foreach (plan.blank[r]) plan.blank[r] = draw.chance(50) ? draw.range(low, BLANK_MAX) :
+        draw.range(low, low + limit < BLANK_MAX ? low + limit : BLANK_MAX);
+    foreach (taps[k]) plan.blank[taps[k]] = draw.range(low, low + step);
+    plan.blank[least] = low;
+    plan.blank[taps[side + 1]] = low + step;
+  endfunction
+
   task automatic start(string name, int unsigned seed, fp_config cfg);
     sb.begin_test(name);
     random = new(seed);
     env.random = random;
     env.extra = new(seed ^ 32'h3C3C_A5A5);
     env.junk = new(seed ^ 32'h5A5A_0F0F);
+    env.blanks = new(seed ^ 32'h0B1A_4C5D);
     env.noncoh = env.extra.chance(50);
     env.cfg = cfg;
     cfg.draw_code(env.extra);
@@ -1137,7 +1284,8 @@ module tb_fp;
   // packets time out after one or two passes first, which restarts the pass
   // count.
   task automatic level_case(string name, int unsigned seed, real margin_max, real margin_shift = 0.0,
-                            int coh_mode = COH_CLEAR);
+                            int coh_mode = COH_CLEAR, int blank_mode = BLANK_FAR_CLEAR, int fp_tap = -1,
+                            int blank_side = -2, int blank_least = -1);
     fp_schedule plan = new();
     fp_config cfg = new();
     cir_shape shape;
@@ -1164,6 +1312,7 @@ module tb_fp;
     cfg.quantile = 32;
     cfg.run_len = 1;
     cfg.win_pre = random.range(1, 180);
+    if (fp_tap >= 0) cfg.win_pre = fp_tap;
     cfg.cons_taps = random.chance(50) ? 8 : random.range(1, 255);
 
     // The energy can only exceed lin(fp_pow) / 8 for a first path below
@@ -1225,7 +1374,7 @@ module tb_fp;
     shape = new(NTAP);
     shape.noise(random, sts_mean);
     shape.path(random, cfg.win_pre, sts_pow);
-    void'(add_sts_pass(plan, shape, random.range(0, 20), coh_mode));
+    void'(add_sts_pass(plan, shape, random.range(0, 20), coh_mode, blank_mode, blank_side, blank_least));
     env.run(plan);
     sb.check(cuwb_model_fp_out(OUT_PRE_N) == passes && cuwb_model_fp_out(OUT_PRE_NONE) == 0,
              $sformatf("model pass count %0d, passes since the confirmation %0d", cuwb_model_fp_out(OUT_PRE_N),
@@ -1443,6 +1592,16 @@ module tb_fp;
     for (int k = 0; k < 24; k++)
       level_case($sformatf("coherence_%0d", k), seed + 200 + k, 1.0, -3.0, COH_FAR_CLEAR + k % 4);
 
+    // The level and the coherence clear, so that the blanking test decides, at
+    // its limit on the first-path taps whose neighbours wrap, with Bf on each
+    // side and Bmin on every element, then far from the limit.
+    for (int k = 0; k < 24; k++)
+      level_case($sformatf("blank_limit_%0d", k), seed + 300 + k, 1.0, -3.0, COH_CLEAR,
+                 k % 2 == 0 ? BLANK_EDGE_CLEAR : BLANK_EDGE_SET, BLANK_TAPS[k / 6], (k / 2) % 3 - 1, k % 16);
+    for (int k = 0; k < 16; k++)
+      level_case($sformatf("blanking_%0d", k), seed + 330 + k, 1.0, -3.0, COH_CLEAR,
+                 k % 2 == 0 ? BLANK_FAR_CLEAR : BLANK_FAR_SET, -1, -2, (k + 8) % 16);
+
     // random configurations and CIRs
     for (int k = 0; k < 30; k++) begin
       cfg = new();
@@ -1464,6 +1623,30 @@ module tb_fp;
                        env.coh_set, env.coh_edge_set, env.coh_clear, env.coh_edge_clear));
     $display("coherence_coverage flag decided by the coherence test: set in %0d results, %0d by one step, clear in %0d, %0d by one step",
              env.coh_set, env.coh_edge_set, env.coh_clear, env.coh_edge_clear);
+    sb.begin_test("blank_coverage");
+    begin
+      bit covered;
+      string taps = "";
+      string least = "";
+      covered = env.blank_set > 0 && env.blank_clear > 0 && env.blank_edge_set > 0 && env.blank_edge_clear > 0 &&
+                env.blank_wrap_set > 0 && env.blank_wrap_clear > 0;
+      foreach (BLANK_TAPS[k]) begin
+        covered &= env.blank_tap_set[k] > 0 && env.blank_tap_clear[k] > 0;
+        taps = {taps, $sformatf(" %0d:%0d/%0d", BLANK_TAPS[k], env.blank_tap_set[k], env.blank_tap_clear[k])};
+      end
+      foreach (env.blank_least_at[k]) begin
+        covered &= env.blank_least_at[k] > 0;
+        least = {least, $sformatf(" %0d", env.blank_least_at[k])};
+      end
+      sb.check(covered, $sformatf({"flag decided by the blanking test: set in %0d results, clear in %0d, at the limit ",
+                                   "%0d/%0d, wrapped %0d/%0d, taps%s, Bmin at%s"}, env.blank_set, env.blank_clear,
+                                  env.blank_edge_set, env.blank_edge_clear, env.blank_wrap_set, env.blank_wrap_clear,
+                                  taps, least));
+      $display("%s", $sformatf({"blank_coverage     flag decided by the blanking test: set in %0d results, clear in %0d, ",
+                                "at the limit set %0d clear %0d, wrapped set %0d clear %0d, tap:set/clear%s, ",
+                                "Bmin by element%s"}, env.blank_set, env.blank_clear, env.blank_edge_set,
+                               env.blank_edge_clear, env.blank_wrap_set, env.blank_wrap_clear, taps, least));
+    end
     sb.end_run("fp unit test");
   end
 
