@@ -637,7 +637,7 @@ so the report reads every bin from the coverage data.
    * - ``cg_first_path``
      - ``FP_TAP`` 0 and 255 in ``RES_FP``
    * - ``cg_flag``
-     - INCONSISTENT and NONCOH in ``RES_FLAGS``, INCONSISTENT raised by the coherence test alone (from the conditions that the model reports, with ``RES_FLAGS`` checked against the model), an SFD timeout (event or counter), the CIR window read during a packet answered with PSLVERR, and an interferer detected (``NBI_STATE`` notching or tracking in ``RES_NBI``)
+     - INCONSISTENT and NONCOH in ``RES_FLAGS``, INCONSISTENT raised by the coherence test alone and by the blanking test alone (from the conditions that the model reports, with ``RES_FLAGS`` checked against the model), an SFD timeout (event or counter), the CIR window read during a packet answered with PSLVERR, and an interferer detected (``NBI_STATE`` notching or tracking in ``RES_NBI``)
    * - ``cg_blank``
      - blanked samples in each segment (``RES_BLANK0`` to ``RES_BLANK3``)
    * - ``cg_aligner``

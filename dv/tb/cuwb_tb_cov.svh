@@ -97,6 +97,7 @@ class tb_coverage;
       bins interferer = {3};
       bins cir_read_busy = {4};
       bins coherence_only = {5};
+      bins blanking_only = {6};
     }
   endgroup
 

@@ -288,6 +288,7 @@ class tb_env;
     if (data != 0) cov.flagged(2);
     // the model names the conditions, and the flag itself is checked above
     if (model.scalar(SCALAR_CONS_CAUSES) == 4) cov.flagged(5);
+    if (model.scalar(SCALAR_CONS_CAUSES) == 8) cov.flagged(6);
   endtask
 
   // packet end for the cover points
