@@ -480,8 +480,6 @@ long long cuwb_model_fp_result(int field) {
       return r.blanked;
     case CUWB_FP_BLANK_FP:
       return r.blank_fp;
-    case CUWB_FP_BLANK_MIN:
-      return r.blank_min;
     default:
       return 0;
   }
@@ -573,8 +571,6 @@ long long cuwb_model_fp_out(int field) {
       return r.blanked;
     case CUWB_FP_OUT_BLANK_FP:
       return r.blank_fp;
-    case CUWB_FP_OUT_BLANK_MIN:
-      return r.blank_min;
     default:
       return 0;
   }

@@ -206,7 +206,6 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_FP_ENERGY 13
 #define CUWB_FP_BLANKED 14
 #define CUWB_FP_BLANK_FP 15
-#define CUWB_FP_BLANK_MIN 16
 
 // fp cycle outputs and result
 #define CUWB_FP_OUT_PRE_VALID 0
@@ -234,6 +233,5 @@ long long cuwb_model_fp_out(int field);
 #define CUWB_FP_OUT_INDEX 22
 #define CUWB_FP_OUT_BLANKED 23
 #define CUWB_FP_OUT_BLANK_FP 24
-#define CUWB_FP_OUT_BLANK_MIN 25
 
 #endif

@@ -42,8 +42,8 @@ constexpr int STS_B_W = 17;
 // coherence limit of the first path, three octaves of LG
 constexpr int COH_MIN = 192;
 
-// blanking limit of the first path, 1/16 of the pulses
-constexpr int BLANK_SHARE = 16;
+// blanking limit of the first path, 1/64 of the pulses
+constexpr int BLANK_SHARE = 64;
 
 // event bits
 enum Event : uint32_t {

@@ -257,12 +257,11 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, 
   res.energy = sts_energy[res.fp_index % STS_E_TAPS];
   res.incoherent = log_code(fp_code) < log_code(pack_power(res.energy)) + COH_MIN;
 
-  // blanking, the taps that place the first path against the least blanked pulse phase
+  // blanking of the taps that place the first path, against all pulses
   int j = res.fp_index;
   res.blank_fp = std::max({sts_blank[(j + 15) % STS_E_TAPS], sts_blank[j % STS_E_TAPS],
                            sts_blank[(j + 1) % STS_E_TAPS]});
-  res.blank_min = *std::min_element(sts_blank.begin(), sts_blank.end());
-  res.blanked = BLANK_SHARE * (int64_t(res.blank_fp) - int64_t(res.blank_min)) > segments * pulses;
+  res.blanked = BLANK_SHARE * int64_t(res.blank_fp) > segments * pulses;
 
   res.cons_other = eval.no_fp || res.pre_none || far || uint32_t(eval.window_code) < floor_code;
   res.inconsistent = res.cons_other || res.short_sts || res.incoherent || res.blanked;

@@ -435,7 +435,6 @@ struct FpResult {
   bool cons_other = false;
   uint64_t energy = 0;
   uint32_t blank_fp = 0;
-  uint32_t blank_min = 0;
   int fp_index = 0;
   int pos = 0;
   int64_t frac_term = 0;
