@@ -90,7 +90,6 @@ package tb_fp_pkg;
   localparam int OUT_INDEX = 22;
   localparam int OUT_BLANKED = 23;
   localparam int OUT_BLANK_FP = 24;
-  localparam int OUT_BLANK_MIN = 25;
 
   localparam int COH_MIN = 192;
   localparam longint unsigned ENERGY_MAX = (64'd1 << STS_E_W) - 1;
@@ -103,7 +102,7 @@ package tb_fp_pkg;
   localparam int COH_EDGE_CLEAR = 2;
   localparam int COH_EDGE_SET = 3;
 
-  localparam int BLANK_SHARE = 16;
+  localparam int BLANK_SHARE = 64;
   localparam int BLANK_MAX = (1 << STS_B_W) - 1;
 
   // how the blanked samples are drawn against the limit S * Np / BLANK_SHARE
@@ -113,9 +112,14 @@ package tb_fp_pkg;
   localparam int BLANK_FAR_SET = 1;
   localparam int BLANK_EDGE_CLEAR = 2;
   localparam int BLANK_EDGE_SET = 3;
+  localparam int BLANK_OTHERS = 4;
 
   // first-path taps whose neighbours wrap around the 16 elements
   localparam int BLANK_TAPS[4] = '{0, 15, 16, 255};
+
+  // segment count and length for the limit cases, S * Np from 64 to 65,536
+  localparam int BLANK_SEGMENTS[5] = '{1, 4, 1, 3, 2};
+  localparam int BLANK_SEG_LEN[5] = '{1, 256, 16, 77, 200};
 
   // fixed latencies after the last tap of a pass
   localparam int PRE_DONE = 36;
@@ -163,15 +167,12 @@ package tb_fp_pkg;
     return (random.next() & BLANK_MAX) >> random.range(0, STS_B_W - 1);
   endfunction
 
-  // Bf, Bmin and the seventh condition for first-path tap j
-  function automatic bit blanked(blank_t counts, int j, int unsigned pulses, output int unsigned fp_count,
-                                 output int unsigned least);
+  // Bf and the seventh condition for first-path tap j
+  function automatic bit blanked(blank_t counts, int j, int unsigned pulses, output int unsigned fp_count);
     fp_count = counts[(j + 15) % STS_E_TAPS];
     if (counts[j % STS_E_TAPS] > fp_count) fp_count = counts[j % STS_E_TAPS];
     if (counts[(j + 1) % STS_E_TAPS] > fp_count) fp_count = counts[(j + 1) % STS_E_TAPS];
-    least = counts[0];
-    foreach (counts[r]) if (counts[r] < least) least = counts[r];
-    return BLANK_SHARE * (longint'(fp_count) - longint'(least)) > longint'(pulses);
+    return BLANK_SHARE * longint'(fp_count) > longint'(pulses);
   endfunction
 
   // configuration of one packet, kept as register fields
@@ -450,17 +451,23 @@ package tb_fp_pkg;
     int coh_edge_clear;
 
     // results whose flag the blanking test decided, in all and at the limit,
-    // by first-path tap, by the position of Bmin and with Bf on a wrapped element
+    // by first-path tap and the element of Bf, with Bf on a wrapped element,
+    // at the smallest and largest S * Np, and at the limit with the other 13
+    // elements above it
     blank_t sts_blank;
     int blank_set;
     int blank_clear;
     int blank_edge_set;
     int blank_edge_clear;
-    int blank_tap_set[4];
-    int blank_tap_clear[4];
-    int blank_least_at[STS_E_TAPS];
+    int blank_tap_set[4][3];
+    int blank_tap_clear[4][3];
     int blank_wrap_set;
     int blank_wrap_clear;
+    int blank_small_set;
+    int blank_small_clear;
+    int blank_large_set;
+    int blank_large_clear;
+    int blank_others;
 
     // feed values held through the packet
     int unsigned win_base;
@@ -590,23 +597,18 @@ package tb_fp_pkg;
         int j = int'(cuwb_model_fp_out(OUT_INDEX));
         int unsigned pulses = cfg.seg_count * 64 * cfg.seg_len;
         int unsigned fp_count;
-        int unsigned least;
-        int least_at = -1;
-        int least_ties = 0;
+        int unsigned other_count = 0;
         int most_at = -1;
         int most_ties = 0;
-        bit rule = blanked(sts_blank, j, pulses, fp_count, least);
-        longint excess = BLANK_SHARE * (longint'(fp_count) - longint'(least)) - longint'(pulses);
-        sb.check(blank_flag == rule && cuwb_model_fp_out(OUT_BLANK_FP) == longint'(fp_count) &&
-                 cuwb_model_fp_out(OUT_BLANK_MIN) == longint'(least),
-                 $sformatf("model Bf %0d Bmin %0d blanked %0d, testbench j %0d Bf %0d Bmin %0d blanked %0d",
-                           cuwb_model_fp_out(OUT_BLANK_FP), cuwb_model_fp_out(OUT_BLANK_MIN), blank_flag, j,
-                           fp_count, least, rule));
-        foreach (sts_blank[k])
-          if (sts_blank[k] == least) begin
-            least_at = k;
-            least_ties++;
-          end
+        bit rule = blanked(sts_blank, j, pulses, fp_count);
+        longint excess = BLANK_SHARE * longint'(fp_count) - longint'(pulses);
+        sb.check(blank_flag == rule && cuwb_model_fp_out(OUT_BLANK_FP) == longint'(fp_count),
+                 $sformatf("model Bf %0d blanked %0d, testbench j %0d Bf %0d blanked %0d, S*Np %0d",
+                           cuwb_model_fp_out(OUT_BLANK_FP), blank_flag, j, fp_count, rule, pulses));
+        foreach (sts_blank[k]) begin
+          int d = (k - j % STS_E_TAPS + STS_E_TAPS + 1) % STS_E_TAPS - 1;
+          if (d > 1 && sts_blank[k] > other_count) other_count = sts_blank[k];
+        end
         for (int d = -1; d <= 1; d++)
           if (sts_blank[(j + 16 + d) % STS_E_TAPS] == fp_count) begin
             most_at = d;
@@ -618,13 +620,17 @@ package tb_fp_pkg;
           if (excess == BLANK_SHARE) blank_edge_set++;
           if (excess == 0) blank_edge_clear++;
           foreach (BLANK_TAPS[k])
-            if (j == BLANK_TAPS[k] && excess == BLANK_SHARE) blank_tap_set[k]++;
-            else if (j == BLANK_TAPS[k] && excess == 0) blank_tap_clear[k]++;
-          if (least_ties == 1) blank_least_at[least_at]++;
+            if (j == BLANK_TAPS[k] && most_ties == 1 && excess == BLANK_SHARE) blank_tap_set[k][most_at + 1]++;
+            else if (j == BLANK_TAPS[k] && most_ties == 1 && excess == 0) blank_tap_clear[k][most_at + 1]++;
           if (most_ties == 1 && (j % STS_E_TAPS == 0 && most_at == -1 || j % STS_E_TAPS == 15 && most_at == 1)) begin
             if (excess == BLANK_SHARE) blank_wrap_set++;
             if (excess == 0) blank_wrap_clear++;
           end
+          if (pulses == 64 && excess == BLANK_SHARE) blank_small_set++;
+          if (pulses == 64 && excess == 0) blank_small_clear++;
+          if (pulses == 65536 && excess == BLANK_SHARE) blank_large_set++;
+          if (pulses == 65536 && excess == 0) blank_large_clear++;
+          if (excess == 0 && BLANK_SHARE * longint'(other_count) > longint'(pulses)) blank_others++;
         end
       end
 
@@ -944,7 +950,7 @@ module tb_fp;
   endfunction
 
   function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent, int coh_mode = COH_ANY,
-                                      int blank_mode = BLANK_ANY, int blank_side = -2, int blank_least = -1);
+                                      int blank_mode = BLANK_ANY, int blank_side = -2);
     int order[$];
     int first = plan.now();
     int last;
@@ -952,7 +958,7 @@ module tb_fp;
     last = plan.pass(random, shape, order, 1'b1, gap_percent);
     while (!plan.beat[first].valid) first++;
     draw_energy(plan, shape, coh_mode);
-    draw_blank(plan, env.cfg, blank_mode, blank_side, blank_least);
+    draw_blank(plan, env.cfg, blank_mode, blank_side);
     plan.energy_from = first - random.range(1, 8);
     if (plan.energy_from < 1) plan.energy_from = 1;
     plan.energy_until = last + STS_DONE + 2;
@@ -1024,40 +1030,40 @@ module tb_fp;
     end
   endfunction
 
-  // Blanked samples for the STS pass. Bmin sits at element least and Bf on
-  // the neighbour side of the first-path tap (-1, 0, +1), their difference
-  // drawn from the mode. Every other element lies between the two for the
-  // taps of Bf and at or above Bmin elsewhere.
-  function automatic void draw_blank(fp_schedule plan, fp_config cfg, int mode, int side, int least);
+  // Blanked samples for the STS pass. Bf goes on the given side of the
+  // first-path tap (-1, 0, +1) with a count drawn from the mode, exactly at
+  // the limit S * Np / BLANK_SHARE or one above it, or far from it. The other
+  // two tested elements stay below Bf. The remaining 13 elements take any
+  // count, or only counts above the limit in BLANK_OTHERS, where Bf is exactly
+  // at the limit.
+  function automatic void draw_blank(fp_schedule plan, fp_config cfg, int mode, int side);
     rng draw = env.blanks;
     int j = plan.fp_index < 0 ? 0 : plan.fp_index;
     int taps[3] = '{(j + 15) % STS_E_TAPS, j % STS_E_TAPS, (j + 1) % STS_E_TAPS};
-    int limit = cfg.seg_count * 64 * cfg.seg_len / BLANK_SHARE;
-    int step;
-    int low;
+    int limit = cfg.seg_count * cfg.seg_len;
+    int top;
+    bit at_limit;
 
-    if (mode == BLANK_ANY) mode = draw.range(BLANK_RANDOM, BLANK_EDGE_SET);
+    if (mode == BLANK_ANY) mode = draw.range(BLANK_RANDOM, BLANK_OTHERS);
     if (mode == BLANK_RANDOM) begin
       foreach (plan.blank[r]) plan.blank[r] = any_blank(draw);
       return;
     end
     if (side < -1) side = draw.range(-1, 1);
-    if (least < 0) least = draw.range(0, STS_E_TAPS - 1);
-    if (taps[side + 1] == least) side = side == 1 ? -1 : side + 1;
 
     case (mode)
-      BLANK_EDGE_CLEAR: step = limit;
-      BLANK_EDGE_SET: step = limit + 1;
-      BLANK_FAR_CLEAR: step = draw.chance(20) ? 0 : draw.range(0, limit - 1);
-      default: step = draw.chance(30) ? draw.range(limit + 2, BLANK_MAX) : draw.range(limit + 2, 4 * limit);
+      BLANK_EDGE_CLEAR, BLANK_OTHERS: top = limit;
+      BLANK_EDGE_SET: top = limit + 1;
+      BLANK_FAR_CLEAR: top = draw.chance(20) ? 0 : draw.range(0, limit - 1);
+      default: top = draw.chance(30) ? draw.range(limit + 2, BLANK_MAX) : draw.range(limit + 2, 4 * limit + 2);
     endcase
-    low = draw.chance(30) ? 0 : draw.chance(30) ? BLANK_MAX - step : draw.range(0, BLANK_MAX - step);
+    at_limit = mode == BLANK_EDGE_CLEAR || mode == BLANK_EDGE_SET || mode == BLANK_OTHERS;
 
-    foreach (plan.blank[r]) plan.blank[r] = draw.chance(50) ? draw.range(low, BLANK_MAX) :
-        draw.range(low, low + limit < BLANK_MAX ? low + limit : BLANK_MAX);
-    foreach (taps[k]) plan.blank[taps[k]] = draw.range(low, low + step);
-    plan.blank[least] = low;
-    plan.blank[taps[side + 1]] = low + step;
+    foreach (plan.blank[r])
+      if (mode == BLANK_OTHERS) plan.blank[r] = draw.chance(20) ? BLANK_MAX : draw.range(limit + 1, BLANK_MAX);
+      else plan.blank[r] = draw.chance(50) ? any_blank(draw) : draw.range(0, BLANK_MAX);
+    foreach (taps[k]) plan.blank[taps[k]] = !at_limit && draw.chance(10) || top == 0 ? top : draw.range(0, top - 1);
+    plan.blank[taps[side + 1]] = top;
   endfunction
 
   task automatic start(string name, int unsigned seed, fp_config cfg);
@@ -1285,7 +1291,7 @@ module tb_fp;
   // count.
   task automatic level_case(string name, int unsigned seed, real margin_max, real margin_shift = 0.0,
                             int coh_mode = COH_CLEAR, int blank_mode = BLANK_FAR_CLEAR, int fp_tap = -1,
-                            int blank_side = -2, int blank_least = -1);
+                            int blank_side = -2, int seg_count = 0, int seg_len = 0);
     fp_schedule plan = new();
     fp_config cfg = new();
     cir_shape shape;
@@ -1321,6 +1327,8 @@ module tb_fp;
       cfg.seg_count = 1;
       cfg.seg_len = 16;
     end
+    if (seg_count > 0) cfg.seg_count = seg_count;
+    if (seg_len > 0) cfg.seg_len = seg_len;
     start(name, seed, cfg);
     passes = random.range(1, 4);
 
@@ -1374,7 +1382,7 @@ module tb_fp;
     shape = new(NTAP);
     shape.noise(random, sts_mean);
     shape.path(random, cfg.win_pre, sts_pow);
-    void'(add_sts_pass(plan, shape, random.range(0, 20), coh_mode, blank_mode, blank_side, blank_least));
+    void'(add_sts_pass(plan, shape, random.range(0, 20), coh_mode, blank_mode, blank_side));
     env.run(plan);
     sb.check(cuwb_model_fp_out(OUT_PRE_N) == passes && cuwb_model_fp_out(OUT_PRE_NONE) == 0,
              $sformatf("model pass count %0d, passes since the confirmation %0d", cuwb_model_fp_out(OUT_PRE_N),
@@ -1594,13 +1602,26 @@ module tb_fp;
 
     // The level and the coherence clear, so that the blanking test decides, at
     // its limit on the first-path taps whose neighbours wrap, with Bf on each
-    // side and Bmin on every element, then far from the limit.
+    // of the three elements in turn and S * Np from 64 to 65,536.
     for (int k = 0; k < 24; k++)
       level_case($sformatf("blank_limit_%0d", k), seed + 300 + k, 1.0, -3.0, COH_CLEAR,
-                 k % 2 == 0 ? BLANK_EDGE_CLEAR : BLANK_EDGE_SET, BLANK_TAPS[k / 6], (k / 2) % 3 - 1, k % 16);
+                 k % 2 == 0 ? BLANK_EDGE_CLEAR : BLANK_EDGE_SET, BLANK_TAPS[k / 6], (k / 2) % 3 - 1,
+                 BLANK_SEGMENTS[(k / 2) % 5], BLANK_SEG_LEN[(k / 2) % 5]);
+
+    // the same limit with drawn segment counts, lengths and first-path taps
+    for (int k = 0; k < 8; k++)
+      level_case($sformatf("blank_limit_any_%0d", k), seed + 330 + k, 1.0, -3.0, COH_CLEAR,
+                 k % 2 == 0 ? BLANK_EDGE_CLEAR : BLANK_EDGE_SET);
+
+    // only the other 13 elements above the limit, which must not set the flag
+    for (int k = 0; k < 8; k++)
+      level_case($sformatf("blank_others_%0d", k), seed + 340 + k, 1.0, -3.0, COH_CLEAR, BLANK_OTHERS,
+                 k < 4 ? BLANK_TAPS[k] : -1, k % 3 - 1, k == 0 ? 1 : k == 1 ? 4 : 0, k == 0 ? 1 : k == 1 ? 256 : 0);
+
+    // far from the limit
     for (int k = 0; k < 16; k++)
-      level_case($sformatf("blanking_%0d", k), seed + 330 + k, 1.0, -3.0, COH_CLEAR,
-                 k % 2 == 0 ? BLANK_FAR_CLEAR : BLANK_FAR_SET, -1, -2, (k + 8) % 16);
+      level_case($sformatf("blanking_%0d", k), seed + 350 + k, 1.0, -3.0, COH_CLEAR,
+                 k % 2 == 0 ? BLANK_FAR_CLEAR : BLANK_FAR_SET);
 
     // random configurations and CIRs
     for (int k = 0; k < 30; k++) begin
@@ -1627,25 +1648,29 @@ module tb_fp;
     begin
       bit covered;
       string taps = "";
-      string least = "";
       covered = env.blank_set > 0 && env.blank_clear > 0 && env.blank_edge_set > 0 && env.blank_edge_clear > 0 &&
-                env.blank_wrap_set > 0 && env.blank_wrap_clear > 0;
+                env.blank_wrap_set > 0 && env.blank_wrap_clear > 0 && env.blank_small_set > 0 &&
+                env.blank_small_clear > 0 && env.blank_large_set > 0 && env.blank_large_clear > 0 &&
+                env.blank_others > 0;
       foreach (BLANK_TAPS[k]) begin
-        covered &= env.blank_tap_set[k] > 0 && env.blank_tap_clear[k] > 0;
-        taps = {taps, $sformatf(" %0d:%0d/%0d", BLANK_TAPS[k], env.blank_tap_set[k], env.blank_tap_clear[k])};
-      end
-      foreach (env.blank_least_at[k]) begin
-        covered &= env.blank_least_at[k] > 0;
-        least = {least, $sformatf(" %0d", env.blank_least_at[k])};
+        taps = {taps, $sformatf(" %0d:", BLANK_TAPS[k])};
+        for (int d = 0; d < 3; d++) begin
+          covered &= env.blank_tap_set[k][d] > 0 && env.blank_tap_clear[k][d] > 0;
+          taps = {taps, $sformatf("%s%0d/%0d", d == 0 ? "" : ",", env.blank_tap_set[k][d], env.blank_tap_clear[k][d])};
+        end
       end
       sb.check(covered, $sformatf({"flag decided by the blanking test: set in %0d results, clear in %0d, at the limit ",
-                                   "%0d/%0d, wrapped %0d/%0d, taps%s, Bmin at%s"}, env.blank_set, env.blank_clear,
-                                  env.blank_edge_set, env.blank_edge_clear, env.blank_wrap_set, env.blank_wrap_clear,
-                                  taps, least));
+                                   "%0d/%0d, wrapped %0d/%0d, S*Np 64 %0d/%0d, 65536 %0d/%0d, others above %0d, ",
+                                   "taps%s"}, env.blank_set, env.blank_clear, env.blank_edge_set,
+                                  env.blank_edge_clear, env.blank_wrap_set, env.blank_wrap_clear,
+                                  env.blank_small_set, env.blank_small_clear, env.blank_large_set,
+                                  env.blank_large_clear, env.blank_others, taps));
       $display("%s", $sformatf({"blank_coverage     flag decided by the blanking test: set in %0d results, clear in %0d, ",
-                                "at the limit set %0d clear %0d, wrapped set %0d clear %0d, tap:set/clear%s, ",
-                                "Bmin by element%s"}, env.blank_set, env.blank_clear, env.blank_edge_set,
-                               env.blank_edge_clear, env.blank_wrap_set, env.blank_wrap_clear, taps, least));
+                                "at the limit set %0d clear %0d, wrapped set %0d clear %0d, S*Np 64 set %0d clear %0d, ",
+                                "S*Np 65536 set %0d clear %0d, others above %0d, tap:set/clear by element%s"},
+                               env.blank_set, env.blank_clear, env.blank_edge_set, env.blank_edge_clear,
+                               env.blank_wrap_set, env.blank_wrap_clear, env.blank_small_set, env.blank_small_clear,
+                               env.blank_large_set, env.blank_large_clear, env.blank_others, taps));
     end
     sb.end_run("fp unit test");
   end
