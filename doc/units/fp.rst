@@ -466,8 +466,8 @@ Consistency
    A saturation burst that is not locked to the pulses blanks every phase of
    the pulses it covers. A 64-sample burst with the default ``BLANK_HOLD``
    covers 72 samples and takes 4 or 5 pulses from every tap, so three such
-   bursts pass in the 1,024 pulses of the shortest STS. A channel blanked at every phase in more than 1/64
-   of its pulses is flagged as well.
+   bursts pass in the 1,024 pulses of the shortest STS. A channel blanked
+   at every phase in more than 1/64 of its pulses is flagged as well.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
