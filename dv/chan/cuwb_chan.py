@@ -80,10 +80,12 @@ DEFAULTS = {
     "adc_rms": 24.0,
     "adc_peak": 96.0,
     "gain_code": 32,
+    "gain_pre": 0,
     "gain_steps": "",
     "dc_i": 0.0,
     "dc_q": 0.0,
     "early_db": 3.0,
+    "early_sts_only": 0,
     "rx_margin_chips": 8192,
     "sfd_thr": 0x80,
     "sfd_timeout": 256,
@@ -504,12 +506,13 @@ def generate(case, seed=None):
     total_chips = last_chip + 1 + case["tail_chips"]
     clean = receive(case, chips, amps, delays, gains, total_chips)
 
-    if "early_sts_db" in case and "early_ns" not in case:
-        raise ValueError("early_sts_db needs early_ns")
+    if "early_ns" not in case and ("early_sts_db" in case or case["early_sts_only"]):
+        raise ValueError("early_sts_db and early_sts_only need early_ns")
 
     # Energy ahead of the first path that repeats the preamble and SFD but not
-    # the STS. It is computed 64 samples late and moved back, because the
-    # channel kernel spans non-negative delays only.
+    # the STS, or with early_sts_only sends the STS pulses alone. It is
+    # computed 64 samples late and moved back, because the channel kernel
+    # spans non-negative delays only.
     if "early_ns" in case:
         pulses = sts_pulse_count(case)
         fake = amps.copy()
@@ -519,7 +522,10 @@ def generate(case, seed=None):
         gain = np.max(np.abs(gains)) * 10 ** (-case["early_db"] / 20) * np.exp(2j * np.pi * rng["early"].uniform())
         lead = 64
         delay = delays[0] - case["early_ns"] / SAMPLE_NS + lead
-        early = receive(case, chips, fake, np.array([delay]), np.array([gain]), total_chips)
+        sent_chips = chips
+        if case["early_sts_only"]:
+            sent_chips, fake = chips[-pulses:], fake[-pulses:]
+        early = receive(case, sent_chips, fake, np.array([delay]), np.array([gain]), total_chips)
         clean[:-lead] += early[lead:]
 
     # noise from the preamble power
@@ -569,8 +575,12 @@ def generate(case, seed=None):
 
     # The gain is set on the preamble and held from confirmation, so an
     # interferer that starts after the preamble is not in the gain target.
+    # With gain_pre the peak limit sees the preamble alone too, so energy that
+    # begins with the STS meets the held gain and can clip.
     seen_power = tone_power if tone_start <= 2 * start_chip else 0.0
     in_gain = clean[:tone_start] if tone_start > 2 * start_chip else clean
+    if case["gain_pre"]:
+        in_gain = in_gain[:pre_hi]
     peak = max(np.max(np.abs(in_gain.real)), np.max(np.abs(in_gain.imag)))
     seen_signal = 0.0 if case["noise_only"] else signal_power
     scale = case["adc_rms"] / np.sqrt((seen_signal + noise_power + seen_power) / 2)
