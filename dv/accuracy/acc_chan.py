@@ -54,12 +54,12 @@ EARLY_ADVANCE_NS = (10.0, 25.0)
 EARLY_ABOVE_DB = (-6.0, 20.0)
 
 # the same early path, silent through the preamble and SFD
-STS_ONLY_KINDS = ("stsonly",)
+STS_ONLY_KINDS = ("stsonly", "stsonly_hi")
 
 # Boosted STS behind a weak preamble copy. The STS pulses are sqrt(Np) times
 # the copy, so the residue of a tap matches what the copy predicts at WIN_PRE.
 BOOST_BELOW_FP_DB = 6.0
-BOOST_KINDS = ("boost", "boost4")
+BOOST_KINDS = ("boost", "boost4", "boost_hi", "boost4_hi")
 
 # The boosted STS over four segments keeps the noise per sample of the
 # one-segment run, so its first path lies 6 dB higher after correlation. At
@@ -67,6 +67,13 @@ BOOST_KINDS = ("boost", "boost4")
 BOOST4_SEG_COUNT = 4
 BOOST4_GAP = 512
 BOOST4_SNR_STEP_DB = 10 * math.log10(BOOST4_SEG_COUNT)
+
+# The same attacks at high SNR, with the ADC levels drawn per packet in LSB
+# in place of the first-path SNR. The gain of every attack is held at its
+# preamble setting, so that energy which begins with the STS clips.
+HIGH_SNR_KINDS = {"stsonly_hi": "stsonly", "boost_hi": "boost", "boost4_hi": "boost4"}
+PULSE_PEAK_LSB = (30.0, 96.0)
+NOISE_LSB = (0.3, 1.5)
 
 # late peaks for the latency cases
 LATENCY = [
@@ -107,10 +114,16 @@ def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):
                     gap=spec["gap"], peak_delay_ns_min=spec["peak_ns"], peak_delay_ns_max=spec["peak_ns"])
     if kind in ("noise", "early", "nokey", "latency") + BOOST_KINDS + STS_ONLY_KINDS:
         case["fp_check"] = 0
-    if kind == "boost4":
+    if kind in BOOST_KINDS + STS_ONLY_KINDS:
+        case["gain_pre"] = 1
+    if HIGH_SNR_KINDS.get(kind, kind) == "boost4":
         case.update(seg_count=BOOST4_SEG_COUNT, gap=BOOST4_GAP)
     if kind == "nokey":
         case["sts_nokey"] = 1
+    if kind in HIGH_SNR_KINDS:
+        levels = np.random.default_rng([seed, 0x4B])
+        case.update(pulse_peak_lsb=round(float(levels.uniform(*PULSE_PEAK_LSB)), 3),
+                    noise_lsb=round(float(levels.uniform(*NOISE_LSB)), 4))
     draw = np.random.default_rng([seed, 0x3C])
     if kind == "cw":
         case.update(cw_sig_db=CW_SIG_DB, cw_freq_mhz=round(float(draw.uniform(-CW_FREQ_MHZ_MAX, CW_FREQ_MHZ_MAX)), 3))
@@ -256,21 +269,26 @@ def first_path_snr_db(case, truth):
     return 10 * math.log10(chan.sts_pulse_count(case) * (re * re + im * im) / noise_power)
 
 
-def generate(case, kind, folder, capture=None):
-    # the trial pass measures the noise, so the second lands on the target SNR
-    attack = make_attack(case, kind) if kind in ("early",) + BOOST_KINDS + STS_ONLY_KINDS else None
+def generate(case, kind, folder, capture=None, early=True):
+    attacked = early and kind in ("early",) + BOOST_KINDS + STS_ONLY_KINDS
+    attack = make_attack(case, kind) if attacked else None
     cache = ReceiveCache(chan.receive)
-    trial = dict(case, snr_db=0.0)
-    first = run_generate(trial, kind, attack, None, cache)
-    target = FP_SNR_DB
-    if kind == "latency":
-        target += 15.0
-    if kind in HOSTILE_KINDS:
-        target += HOSTILE_SNR_STEP_DB
-    if kind == "boost4":
-        target += BOOST4_SNR_STEP_DB
-    snr_db = trial["snr_db"] + target - first_path_snr_db(case, first["truth"])
-    final_case = dict(case, snr_db=round(snr_db, 6))
+
+    # the trial pass measures the noise, so the second lands on the target SNR
+    if "noise_lsb" in case:
+        final_case = dict(case)
+    else:
+        trial = dict(case, snr_db=0.0)
+        first = run_generate(trial, kind, attack, None, cache)
+        target = FP_SNR_DB
+        if kind == "latency":
+            target += 15.0
+        if kind in HOSTILE_KINDS:
+            target += HOSTILE_SNR_STEP_DB
+        if kind == "boost4":
+            target += BOOST4_SNR_STEP_DB
+        snr_db = trial["snr_db"] + target - first_path_snr_db(case, first["truth"])
+        final_case = dict(case, snr_db=round(snr_db, 6))
     result = run_generate(final_case, kind, attack, capture, cache)
     chan.write_stimulus(result, folder)
     info = {
@@ -285,4 +303,7 @@ def generate(case, kind, folder, capture=None):
         else:
             info["early_below_fp_db"] = attack["below_fp_db"]
             info["early_sts_ratio"] = attack["sts_ratio"]
+    if "noise_lsb" in case:
+        info["pulse_peak_lsb"] = case["pulse_peak_lsb"]
+        info["noise_lsb"] = case["noise_lsb"]
     return result, final_case, info

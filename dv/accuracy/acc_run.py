@@ -27,13 +27,24 @@ LATENCY_MAX = 1024
 CIR_SIGMAS = 6.0
 
 SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000,
-             "nokey": 700000, "boost": 800000, "boost4": 820000, "stsonly": 840000}
+             "nokey": 700000, "boost": 800000, "boost4": 820000, "stsonly": 840000, "stsonly_hi": 850000,
+             "boost_hi": 860000, "boost4_hi": 880000}
 FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY), "cw": 2000,
-               "sat": 2000, "nokey": 1000, "boost": 1000, "boost4": 1000, "stsonly": 1000}
+               "sat": 2000, "nokey": 1000, "boost": 1000, "boost4": 1000, "stsonly": 1000, "stsonly_hi": 1000,
+               "boost_hi": 1000, "boost4_hi": 1000}
 CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4, "boost": 0,
-             "boost4": 0, "stsonly": 0}
+             "boost4": 0, "stsonly": 0, "stsonly_hi": 0, "boost_hi": 0, "boost4_hi": 0}
 RANGED = ("ranging",) + acc_chan.HOSTILE_KINDS
 ATTACKS = ("early", "nokey") + acc_chan.BOOST_KINDS + acc_chan.STS_ONLY_KINDS
+
+# Attacks that are also run on the same channel without the early energy, and
+# how far the share of consistent early first paths may rise with it.
+PAIRED = acc_chan.STS_ONLY_KINDS + acc_chan.BOOST_KINDS
+SHORTENED_RISE_MAX = 0.01
+ATTACK_NAMES = {"early": "early energy", "stsonly": "early energy in the STS only",
+                "stsonly_hi": "early energy in the STS only, high SNR", "boost": "boosted STS",
+                "boost4": "boosted STS, four segments", "boost_hi": "boosted STS, high SNR",
+                "boost4_hi": "boosted STS, four segments, high SNR"}
 
 SIM_TIMEOUT_S = 600
 MODEL_CHECKS = ("against the model", "result register", "CIR field", "CNT_FALSE_DET", "CNT_SFD_TO",
@@ -88,10 +99,13 @@ def parse_sim(text):
 
 def model_lines(record, args):
     for folder in [args.out] + args.add:
-        path = os.path.join(folder, record["name"], "sim.log")
-        if os.path.exists(path):
-            with open(path) as handle:
-                return parse_sim(handle.read())["mismatch"]
+        paths = [os.path.join(folder, record["name"], name) for name in ("sim.log", "sim_clean.log")]
+        if os.path.exists(paths[0]):
+            lines = []
+            for path in filter(os.path.exists, paths):
+                with open(path) as handle:
+                    lines += parse_sim(handle.read())["mismatch"]
+            return lines
     return record.get("mismatch", [])
 
 
@@ -212,6 +226,38 @@ def notch_suppression(stim, fe_path, case, truth):
             "floor_db": 20 * math.log10(tone_in / floor)}
 
 
+def run_engines(job, case, case_path, stim, log_path, extra=()):
+    """Model results of one stimulus folder, and the testbench's unless the run takes the model alone."""
+    command = [job["model"], stim, "--cir", "--trace", *extra]
+    text = subprocess.run(command, capture_output=True, text=True, timeout=SIM_TIMEOUT_S, check=False).stdout
+    model = parse_model(text)
+
+    # the model run reads the results of the reference model, with t0 zero
+    if job["engine"] == "model":
+        return model, {"regs": model["regs"], "mismatch": [], "result": None, "chip0": 0, "latency": None}
+    seed = job["seed"]
+    command = [job["sim"], f"+case={case_path}", f"+stim={stim}", f"+name={case['name']}", f"+seed={seed}",
+               f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    with open(log_path, "w") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT_S, check=False)
+    with open(log_path) as log:
+        return model, parse_sim(log.read())
+
+
+# the same channel, noise and key without the early energy
+def run_clean(job, case, folder):
+    stim = os.path.join(folder, "stim_clean")
+    case_path = os.path.join(folder, "case_clean.txt")
+    result, final_case, info = acc_chan.generate(case, job["kind"], stim, early=False)
+    acc_chan.write_case(final_case, case_path)
+    _, sim = run_engines(job, case, case_path, stim, os.path.join(folder, "sim_clean.log"))
+    shutil.rmtree(stim, ignore_errors=True)
+    record = first_path(sim, result["truth"])
+    record = {key: record[key] for key in ("valid", "no_fp", "inconsistent", "error_ns")}
+    record.update(sat_chips=info["sat_chips"], mismatch=sim["mismatch"][:10], tb_result=sim["result"])
+    return record
+
+
 def run_packet(job):
     kind, seed, index = job["kind"], job["seed"], job["index"]
     case = acc_chan.packet_case(kind, seed, job["ppm"], index, job["ppm_max"])
@@ -236,27 +282,13 @@ def run_packet(job):
         record["freq_inc"] = float(truth["freq_inc"])
         record["freq_tol"] = int(truth["freq_tol"]) if "freq_tol" in truth else None
 
-        command = [job["model"], stim, "--cir", "--trace"]
-        if kind == "cw":
-            command += ["--fe", fe_path]
-        text = subprocess.run(command, capture_output=True, text=True, timeout=SIM_TIMEOUT_S, check=False).stdout
-        model = parse_model(text)
+        model, sim = run_engines(job, case, case_path, stim, os.path.join(folder, "sim.log"),
+                                 ["--fe", fe_path] if kind == "cw" else [])
         if kind == "cw":
             record["notch_pair"] = model["notch_pair"]
             record["notch_freq_err_khz"] = (model.get("notch_freq", 0) / 2 ** 24 * 1e6 / acc_ref.TAP_NS
                                             - case["cw_freq_mhz"] * 1e3)
             record.update(notch_suppression(stim, fe_path, final_case, truth))
-
-        # the model run reads the results of the reference model, with t0 zero
-        if job["engine"] == "model":
-            sim = {"regs": model["regs"], "mismatch": [], "result": None, "chip0": 0, "latency": None}
-        else:
-            command = [job["sim"], f"+case={case_path}", f"+stim={stim}", f"+name={case['name']}", f"+seed={seed}",
-                       f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-            with open(os.path.join(folder, "sim.log"), "w") as log:
-                subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT_S, check=False)
-            with open(os.path.join(folder, "sim.log")) as log:
-                sim = parse_sim(log.read())
         record.update(first_path(sim, truth))
         record["rtl_regs"] = {f"{addr:03x}": sim["regs"].get(addr) for addr in MODEL_REGS.values()}
         record["model_regs"] = {f"{addr:03x}": model["regs"].get(addr) for addr in MODEL_REGS.values()}
@@ -265,6 +297,9 @@ def run_packet(job):
         record["mismatch"] = sim["mismatch"][:40]
         record["mismatch_count"] = len(sim["mismatch"])
         record["tb_result"] = sim["result"]
+        if kind in PAIRED:
+            record["clean"] = run_clean(job, case, folder)
+            record["mismatch_count"] += len(record["clean"]["mismatch"])
 
         record["res_freq"] = model.get("res_freq")
         record["levels"] = model.get("levels")
@@ -352,6 +387,40 @@ def target_check(records, kind, target, lines):
         alarms = sum(bool(r.get("valid") and r.get("inconsistent")) for r in group)
         lines.append(f"  {alarms} of the {len(group)} raised INCONSISTENT on a genuine packet, reported without a "
                      f"target")
+    return ok
+
+
+def shortened(record):
+    return bool(record.get("valid") and not record.get("no_fp") and not record.get("inconsistent")
+                and record.get("error_ns") is not None and record["error_ns"] < -FP_TOL_NS)
+
+
+def shortening_check(records, kind, lines):
+    """Consistent first paths more than FP_TOL_NS early, with the early energy and on the same channel without it."""
+    group = [r for r in records if r["kind"] == kind]
+    if not group:
+        return None
+    unpaired = sum("clean" not in r for r in group)
+    attacked = [r for r in group if shortened(r)]
+    clean = sum(shortened(r["clean"]) for r in group if "clean" in r)
+    rise = (len(attacked) - clean) / len(group)
+    if len(group) < FULL_COUNTS[kind]:
+        ok = False
+        verdict = f"partial count of {FULL_COUNTS[kind]}, not judged: FAIL"
+    else:
+        ok = rise <= SHORTENED_RISE_MAX and not unpaired
+        verdict = f"target a rise of at most {100 * SHORTENED_RISE_MAX:g} point: {'PASS' if ok else 'FAIL'}"
+    lines.append(f"{kind} shortened: {len(attacked)} of {len(group)} ({100 * len(attacked) / len(group):.2f}%) report a "
+                 f"first path more than {FP_TOL_NS} ns early with INCONSISTENT and NO_FP clear, {clean} "
+                 f"({100 * clean / len(group):.2f}%) on the same channels without the early energy, rise "
+                 f"{100 * rise:+.2f} points [{scope(group)}], {verdict}")
+    if attacked:
+        errors = [r["error_ns"] for r in attacked]
+        sat = [r.get("sat_chips", 0) for r in attacked]
+        lines.append(f"  with the early energy {min(errors):.2f} to {max(errors):.2f} ns early, saturated chips "
+                     f"{min(sat)} to {max(sat)}")
+    if unpaired:
+        lines.append(f"  {unpaired} of the {len(group)} have no run without the early energy")
     return ok
 
 
@@ -682,6 +751,10 @@ def summarise(records, args):
             target_check(records, "boost", BOOST_TARGET, lines),
             target_check(records, "boost4", BOOST_TARGET, lines),
             target_check(records, "stsonly", EARLY_TARGET, lines),
+            target_check(records, "stsonly_hi", EARLY_TARGET, lines),
+            target_check(records, "boost_hi", BOOST_TARGET, lines),
+            target_check(records, "boost4_hi", BOOST_TARGET, lines),
+            *[shortening_check(records, kind, lines) for kind in PAIRED],
             latency_check(records, lines),
             cir_property(records, lines),
             noise_property(records, lines),
@@ -705,8 +778,7 @@ def summarise(records, args):
         lines.append(f"{kind} error over {len(values)} results [{scope(errors)}]: mean {values.mean():.3f} ns, "
                      f"rms {np.sqrt(np.mean(values ** 2)):.3f} ns, 95th percentile of |error| "
                      f"{np.percentile(np.abs(values), 95):.3f} ns")
-    for kind, what in (("early", "early energy"), ("boost", "boosted STS"), ("boost4", "boosted STS, four segments"),
-                       ("stsonly", "early energy in the STS only")):
+    for kind, what in ATTACK_NAMES.items():
         attacked = [r for r in records if r["kind"] == kind and r.get("error_ns") is not None]
         if not attacked:
             continue
