@@ -9,8 +9,9 @@ confirmation with its own factor, rows 27 to 34 against the preamble first
 path, rows 35 to 40 against the SFD matcher and rows 41 to 52 against
 the SFD decision on the preamble reference with its preamble-loss exit, and
 rows 53 to 55 against the consistency test of the STS power per pulse
-against the preamble, and the rows from 56 on against the coherence test of
-the first path against the pulse energy. Every case below held. The fix column
+against the preamble, rows 56 to 61 against the coherence test of the first path against the
+pulse energy, and the rows from 62 on against the blanking test of the first
+path. Every case below held. The fix column
 gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
@@ -328,3 +329,33 @@ the last column names the test or run that covers it or says that none does.
      - low
      - ``Ef`` is selected by ``j`` in cycle 52 and ``done`` stays in cycle 58. Each energy is a 24-bit add with a carry in one stage and an 11-bit increment in the next. The wires stay.
      - ``make test-unit-fp`` checks ``done`` in cycle 58, ``make test-unit-sts_corr`` every energy bit-exactly, and the layout rows ``cuwb_sts_corr`` and ``cuwb_fp`` time the stages, both clean at both corners
+   * - 62
+     - A pulse 165 LSB high with random polarity, 0.5 tap after a 30 LSB first path, in 100 of 1,024 pulses, clips only where it adds to the first path, so the key chooses the 55 blanked pulses and the remaining ones correlate coherently with the sign opposite to the path. In the review's sample-level model the first path moved 0.22 to 0.27 tap early, and the rule then under review (``16 * (Bf - Bmin) > S * Np``) left 9 of 10 packets unflagged.
+     - high
+     - The test counts the blanked pulses of the first-path taps against all pulses at a share of 1/64 (``64 * Bf > S * Np``). The chapter bounds the coherent remainder by ``(128 + a) / (64 * a)`` of the path and no longer says that blanking only lowers a tap. In the same model 30 attacker pulses (14 to 19 blanked) moved the path 3 to 4/64 tap.
+     - ``make test-unit-fp`` at the limit for ``S * Np`` from 64 to 65,536; the STS-only populations of the accuracy runs at high SNR, whose early path clips by the key's sign where it is near the headroom
+   * - 63
+     - The least blanked phase as the reference lets energy that blanks every phase alike (bursts whose blanked length is a multiple of 16 samples) raise ``Bmin`` to 0.6 of the pulses, after which 63 more blanked pulses at the first path pass and move it 4 to 5/64 tap.
+     - medium
+     - The test has no reference phase, so blanking of other phases cannot raise its limit.
+     - ``make test-unit-fp`` draws counts above the limit on the 13 untested elements only, which must not flag, and on each tested element
+   * - 64
+     - With ``BLANK_HOLD`` 7 (or 15, 23) a single clipped pair blanks 16 samples, so every phase is blanked equally, ``Bf`` equals ``Bmin`` and the rule then under review could never fire; one of four packets in the review's model was 0.52 tap early with no flag.
+     - medium
+     - The count of the first-path taps is taken against all pulses, so it does not depend on the phases being blanked unequally.
+     - Directed case ``los_l31_d3_spoof_sts_only_sat_hold7`` ends flagged, but it also does so on the RTL without any blanking test, so it does not show this case; ``make test-unit-fp`` checks that the flag follows the count of the tested elements alone
+   * - 65
+     - No accuracy run set the gain as a held AGC does, so no population reached the blanking test, and the first-path chapter still put STS-only early energy out of scope.
+     - medium
+     - The STS-only and boosted-STS populations hold the gain at the preamble and clip with ``i_adc_sat``, at their own SNR and at high SNR, and report the packets more than 0.3 ns early with both flags clear beside the same channels without the energy. The scope statements give the measured result.
+     - ``make accuracy ACC_ENGINE=model ACC_KINDS=stsonly,stsonly_hi,boost,boost_hi,boost4,boost4_hi``; directed cases ``los_l31_d3_spoof_sts_only_sat`` and ``_hold0``
+   * - 66
+     - The chapter said that blanking cannot start a run earlier. Blanking of a later, stronger peak lowers the peak part of the threshold, and blanking of the noise region lowers the quantile.
+     - low
+     - The sentence is replaced: a run may then start on noise or residue, which the coherence test judges. No case was found that passes every test.
+     - Text only
+   * - 67
+     - The chapter gave about 2/64 tap for a loss of 1/16 of the pulses at one tap. For a path between taps the review's model gave 3/64.
+     - low
+     - The figure is gone with the rule it belonged to. The chapter gives the bound of the coherent remainder instead.
+     - Text only
