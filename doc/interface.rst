@@ -557,7 +557,10 @@ chapter, Consistency). With the reset values it is set, or ``NO_FP`` is, in at l
 99% of packets whose early energy carries a copy of the preamble and STS
 pulses uncorrelated with the key unit's polarities, at any power of either,
 and of packets whose STS does not match those polarities. Early energy
-present only during the STS is flagged only where it becomes the first path.
+present only during the STS is flagged where it becomes the first path or
+where the blanking of the samples it saturates takes more than 1/64 of the
+pulses of the first path. Otherwise it leaves the first path within 0.3 ns
+as often as the same channel without it does.
 The Consistency section of the first-path chapter states the scope and the
 populations that measure it.
 

@@ -490,7 +490,14 @@ Consistency
    at the true path, and where the residue stays under the threshold the
    packet reports the true path without the flag. Where the residue becomes
    the first path, the coherence test rejects it except with the probability
-   above, also within ``CONS_TAPS`` taps of the true path.
+   above, also within ``CONS_TAPS`` taps of the true path. Because the gain
+   is held from confirmation, such energy can saturate the ADC. Where the
+   blanking that follows takes more than 1/64 of the pulses of the first-path
+   taps, the blanking test sets the flag, and otherwise the first path moves
+   by at most the bound above. In the accuracy runs, with the gain held, the
+   packets of this kind that report a first path more than 0.3 ns early with
+   both flags clear are no more than on the same channels without the
+   energy, at the SNR of use case 1 and at high SNR.
 
    The rule assumes that the transmitter sends preamble and STS pulses at the
    same amplitude. For a peer that sends its preamble ``r`` dB above its STS
