@@ -15,9 +15,13 @@ module per unit named ``cuwb_<unit>$cuwb_top.u_<unit>``. The flow's default of
 keeping every module above 1,000 gates makes Yosys 0.69 crash in ``opt_clean``,
 and a flat run of the block did not finish technology mapping in 1 h 53 min.
 
-The figures below are from ``make synth`` on this revision's RTL and
-constraints. The run took 1 h 19 min on the shared machine, while layouts and
-tests ran beside it, most of it in ABC.
+The tables below are from ``make synth`` on the RTL before the blanking
+test of the first path (revision b878aab), in a run of 1 h 19 min on the
+shared machine. On this revision's RTL ``make synth`` gives 1,111,839 cells
+and 141,407 flops for the whole block, with a worst setup slack of +461.2 ps
+at WC (from ``u_corr.o_rd_start`` to a fold buffer of ``cuwb_acq``) and
++927.4 ps at BC, and the same output and macro-input hold figures as below.
+Its tables per unit have not been taken into this chapter.
 
 Slack is from the netlist before placement, with ideal clocks and no wires,
 against the port timing of section Layout runs of the architecture chapter.
