@@ -158,22 +158,38 @@ Consistency flag
 ----------------
 
 Early energy that is present only during the STS, with no copy of the
-preamble, raises ``INCONSISTENT`` in 105 of 1,000 packets of the STS-only
-population of the accuracy runs (``make accuracy ACC_ENGINE=model
-ACC_KINDS=stsonly``), against the 99% that use case 2 asks for. Its residue
-mostly stays under the threshold, so the search finds the true path where the
-preamble predicts it and no condition of the rule is met. No packet of the run
-reports a consistent first path more than 1 ns early. A test that flags
-pulse-aligned energy which no tap of the STS CIR accounts for, by comparing
-the pulse energy of each phase with the CIR power of its taps, would catch it
-and is not built.
+preamble, raises ``INCONSISTENT`` in 145 of 1,000 packets of the STS-only
+population of the accuracy runs and in 544 of 1,000 at high SNR (``make
+accuracy ACC_ENGINE=model ACC_KINDS=stsonly_hi,stsonly``), against the 99%
+that use case 2 asks for. Its residue mostly stays under the threshold, so
+the search finds the true path where the preamble predicts it and no
+condition of the rule is met. With the gain held at the preamble, the
+packets that report a first path more than 0.3 ns early with both flags clear
+are as many as on the same channels without the energy (18 and 18 at 15 dB,
+none and none at high SNR). A test that flags pulse-aligned energy which no
+tap of the STS CIR accounts for would raise the flagged share and is not
+built.
+
+The blanking test passes blanking that takes up to 1/64 of the pulses of
+the first-path taps. Where the key decides which pulses saturate, the pulses
+that remain carry the early energy coherently, and that remainder, at most
+``(128 + a) / (64 * a)`` of a first path of peak ``a`` LSB, can still move
+the first path (design review 62). More than three 64-sample saturation
+bursts within 1,024 pulses raise the flag on a genuine packet, because the
+test does not tell bursts from blanking locked to the pulses.
+
+In the high-SNR runs (pulse peak 30 to 96 LSB, noise 0.3 to 1.5 LSB) the
+multipath channel clips, and without any early energy 148, 145 and 119 of
+1,000 genuine packets raised ``INCONSISTENT``, 396 of the 412 by a STS first
+path more than ``CONS_TAPS`` from ``WIN_PRE``. The blanking test, in an
+earlier form that flagged fewer packets than the present one, added 9 of
+them. The cause of the position flags is not traced.
 
 The coherence test passes the residue of a single early path with a
 probability of ``erfc(2)`` (0.47%) per tested tap, because a path of fixed
 phase leaves a residue with one degree of freedom. The boosted-STS
-populations therefore meet 99% with little margin (991 of 1,000 with one
-segment and 996 of 1,000 with four), and two packets of the first report a
-consistent first path 10.3 and 20.4 ns early.
+populations therefore meet 99% with little margin (993 of 1,000 with one
+segment and 997 of 1,000 with four, 997 and 996 at high SNR).
 
 The pass count of a preamble pass is decided when its first tap reaches
 ``cuwb_fp``, while ``cuwb_sfd`` admits a pass by the start of its block. A
@@ -243,12 +259,11 @@ change of ``SYSTIME_HI`` (2^25 cycles, 86 minutes).
 The random packets never change the ``SFD_LOSS`` fields, and the cover
 points do not sample the ``PRE_LOSS`` event.
 
-``.ci/run`` took 2,440 s on this revision on 2 cores, pinned with
-``taskset``, in a clean clone with an empty HOME, while layouts and gate-level
-runs used the other cores (lint and elab 10 s, test 1,108 s, coverage 193 s,
-formal 51 s, mutants 1,075 s). That is inside the two-hour limit. It has not
-been timed on 8 cores on this revision. An earlier revision took 2,332 s on 8
-cores with layouts running beside it, above the 30 minutes aimed at.
+The steps of ``.ci/run`` took 1,073 s on this revision on 8 cores, in a
+clean clone with an empty HOME, while synthesis ran beside it (lint and elab
+12 s, test 427 s, coverage 84 s, formal 35 s, mutants 514 s). It has not
+been timed on 2 cores on this revision. The revision before took 2,440 s on
+2 cores pinned with ``taskset``, inside the two-hour limit.
 
 Implementation
 --------------
@@ -263,11 +278,14 @@ stage at the SFD match.
 ``make pnr-report`` fails on this revision. ``cuwb_sfd`` routes with no DRC
 violation but misses setup at WC by 35.7 ps on the path from the input port
 ``i_acq_evt`` through about 20 hold buffers into a 24-bit add that ends in
-``u_match.f1_down_r``. ``cuwb_fe_nbi_det`` and ``cuwb_fe_nbi_cancel`` have no routed layout on this
-revision, because their runs were held back to leave memory for the other
-detailed routes and did not finish in the time. The 16 rows of earlier revisions are not kept, so the report lists
-them as missing, although their RTL and constraints are unchanged (section
-Layout runs of the architecture chapter).
+``u_match.f1_down_r``. The work folders of the 21 rows laid out before this
+revision are not kept, so the report lists them as missing, although their
+RTL and constraints are unchanged (section Layout runs of the architecture
+chapter). The stale check of the report has no committed test, because tests
+of the build scripts are outside the project. A run on a made-up row whose
+recorded ``syn/config.mk`` blob differed from the checked-out one reported
+the row as current before the check compared every source and as stale
+after.
 
 The layout pieces of ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` leave
 out the wires between pieces and the cells of each unit's own module, so no
@@ -284,7 +302,10 @@ fault. The testbench reads the result block a second time after one idle
 cycle, and with the fault ``make gls-top`` fails on register 0x110.
 
 With ``GLS_UNITS=1`` the gate-level targets have not run on unit netlists
-of this revision, because no unit has been synthesized alone on it.
+of this revision, because no unit has been synthesized alone on it. The
+gate-level checks have not run on the netlist of this revision's RTL,
+because its synthesis ended too late in the session, and the per-unit tables
+of the synthesis chapter come from the revision before the blanking test.
 
 Icarus gives a wrong ``$isunknown`` on a concatenation, so the gate-level
 testbenches test for X with a reduction XOR.

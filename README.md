@@ -42,7 +42,8 @@ APB4 register port with an interrupt.
   threshold from noise and peak, parallel search back with a run rule,
   sub-tap interpolation to 1/64 tap with a programmable edge curvature, STS
   against preamble consistency flag (position, power and power per pulse
-  against the preamble, and STS power against the pulse energy of its tap),
+  against the preamble, STS power against the pulse energy of its tap, and
+  the share of pulses that blanking took from the first-path taps),
   quality figure and a 40-bit timestamp.
 - Registers: APB4 map with configuration shadowed at START, events and
   interrupt, counters and a CIR readout window. The C header is
@@ -82,25 +83,25 @@ the RTL on every top-level case.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Lint, elaboration | clean, one reasoned waiver | clean | `make lint`, `make elab` |
-| Top-level cases | 126 of 129 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
+| Top-level cases | 131 of 134 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
 | SFD timeout corner case over case seeds 31001 to 31050 | `los_l31_d4_sfd_timeout`, `los_l31_d4_decoy_sfd_timeout200` and `los_l31_d4_decoy_pre_loss` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50; `los_l31_d4_sfd_timeout` and `los_l31_d4_ppm_p3_sfd_timeout` rerun on this revision, the other two on the revision before the per-pulse consistency test | all pass | `make test-seeds` |
-| Unit testbenches | acq 2,225,007, sts_corr 2,956,170, fp 1,412,329 checks, none failed | all pass | `make test-unit` |
+| Unit testbenches | acq 2,225,007, sts_corr 4,214,923, fp 2,195,137 checks, none failed | all pass | `make test-unit` |
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
-| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency and coherence tests as before them; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
+| Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency, coherence and blanking tests as before them; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
-| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP`; early energy whose STS pulses are 30 dB stronger than its preamble copy 991 of 1,000 (99.10%), with four segments and 36 dB 996 of 1,000 (99.60%); early energy present only during the STS 105 of 1,000 (10.50%, **miss**, none of the rest more than 1 ns early); model engine | 99% each | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost4`, `make accuracy ACC_ENGINE=model ACC_KINDS=stsonly` |
+| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP` (these three on the revision before the blanking test); with the gain held at the preamble, early energy whose STS pulses are 30 dB stronger than its preamble copy 993 of 1,000 (99.30%), with four segments and 36 dB 997 of 1,000, at high SNR 997 and 996 of 1,000; early energy present only during the STS 145 of 1,000 (14.50%) and at high SNR 544 of 1,000 (54.40%) (**miss**); in every one of these six runs the packets more than 0.3 ns early with both flags clear are no more than on the same channels without the energy (at most 18 against 18 at 15 dB, none at high SNR); model engine | 99% each; early first paths at most 1 point above the same channels | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost_hi,boost4_hi,boost,boost4`, `make accuracy ACC_ENGINE=model ACC_KINDS=stsonly_hi,stsonly` |
 | Use case 2 at up to 40 ppm | noise only 775 of 791, early energy (0 to 6 dB below the strongest path) 767 of 789, model engine, before the per-pulse consistency test, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
-| Use case 3 at up to 40 ppm | interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
+| Use case 3 | saturation bursts at 0 ppm 1,982 of 2,000 (99.10%), model engine, `make accuracy ACC_ENGINE=model ACC_KINDS=sat`; at up to 40 ppm interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
 | Use case 4, result latency | worst 794 cycles over the 41 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
 | Noise estimate on white noise | KS 0.0250 over 1,000 RTL packets, 0.0267 over 994 model packets at 0 ppm | KS under the limit of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=rtl ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | First-path error at the window edges | within 0.05 ns on tap 0 and tap 255, also with a second pulse shape | 0.3 ns | `make test-top` |
-| Coverage | lines 1,072 of 1,187 (90.31%), branches 1,390 of 1,406 (98.86%), 41 of 41 cover points | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 1,088 of 1,203 (90.44%), branches 1,404 of 1,420 (98.87%), 42 of 42 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
-| Mutation check | 29 of 32 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Synthesis | whole block at full size, 1,108,307 cells, setup met at WC (+360.1 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
-| Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of this revision's RTL | pass | `make gls-reset`, `make gls-top` |
-| Layout | 23 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners (`cuwb_sts_feed`, `cuwb_csr`, `cuwb_sts_corr` and `cuwb_fp` at their layout sizes and 19 pieces of `cuwb_fe`, `cuwb_acq` and `cuwb_seg_comb`; 7 of them laid out on this revision, 16 on earlier revisions with the same RTL and constraints); `cuwb_sfd` routed clean but misses WC setup by 35.7 ps; two `cuwb_fe` pieces not laid out on this revision (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 2,440 s on 2 cores (pinned with `taskset`) of a clean clone with an empty HOME, while layouts and gate-level runs used the other cores (lint and elab 10 s, test 1,108 s, coverage 193 s, formal 51 s, mutants 1,075 s); not timed on 8 cores on this revision | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| Mutation check | 31 of 34 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
+| Synthesis | whole block at full size, 1,111,839 cells, setup met at WC (+461.2 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
+| Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of the RTL before the blanking test (b878aab); not run on this revision's netlist (**miss**) | pass | `make gls-reset`, `make gls-top` |
+| Layout | 25 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr` and `cuwb_fp` at their layout sizes and `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on this revision's RTL (`make pnr-report` over those four rows passes), 5 pieces on the revision before it and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_sfd` routed clean but misses WC setup by 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
+| CI time | 1,073 s of steps on 8 cores of a clean clone with an empty HOME, with synthesis running beside it (lint and elab 12 s, test 427 s, coverage 84 s, formal 35 s, mutants 514 s) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
@@ -121,8 +122,11 @@ gives the detail of each entry.
 - The carrier loop's last command can act up to 68 chips into segment 0 (design review 21), because the match can follow the block's command cycle.
 - The carrier loop's residual and the alias check's wrong-turn rate come from block-level simulation only.
 - A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE` and then always `INCONSISTENT`, because the consistency test has no preamble level; every 32-symbol preamble of code length 31 and spread 4 ends so.
-- Early energy present only during the STS raises `INCONSISTENT` in 105 of 1,000 packets against the 99% of use case 2, because a residue under the threshold leaves the true path as a consistent result; no packet reports a first path more than 1 ns early.
-- A single early path passes the coherence test with a probability of 0.47% per tested tap, so the boosted-STS populations pass 99% with little margin (991 and 996 of 1,000).
+- Early energy present only during the STS raises `INCONSISTENT` in 145 of 1,000 packets (544 at high SNR) against the 99% of use case 2, because a residue under the threshold leaves the true path as a consistent result; the packets more than 0.3 ns early with both flags clear are no more than without the energy.
+- Blanking that takes up to 1/64 of the pulses of the first-path taps passes the blanking test, and where the key chooses the blanked pulses the remainder, at most (128 + a)/(64 a) of a first path of peak a LSB, moves it slightly (design review 62).
+- More than three 64-sample saturation bursts within 1,024 pulses raise `INCONSISTENT` through the blanking test, because the test cannot tell bursts from blanking locked to the pulses.
+- At high SNR (pulse peak 30 to 96 LSB) multipath packets clip, and 12% to 15% of genuine packets of the high-SNR runs raised `INCONSISTENT` without any early energy, most by the position test, as measured with an earlier form of the blanking test; the cause is not traced.
+- A single early path passes the coherence test with a probability of 0.47% per tested tap, so the boosted-STS populations pass 99% with little margin (993 to 997 of 1,000).
 - A preamble pass admitted just before an SFD timeout is counted in the next preamble CIR, which makes the per-pulse test up to 6 dB more lenient, because the pass count is taken where the pass reaches the first-path unit.
 - The register proof does not cover an APB access cut by a reset, because its requester never skips a setup cycle; top-level cases and an assertion do.
 - With an SFD shorter than 6 symbols and a code of 64 or more elements the last block before the SFD can be lost (design review 33), because its pass ends after the match.
@@ -142,10 +146,13 @@ gives the detail of each entry.
 - The 40-bit system time wrap has no top-level run (2^33 cycles), so it is proved on the unit only.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
-- `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` have no routed layout on this revision, so `make pnr-report` fails, because their runs were held back for memory and did not finish in the time.
+- `make pnr-report` over the whole block fails, because the work folders of the 21 rows laid out before this revision are not kept.
+- The stale check of `make pnr-report` has no committed test, because tests of the build scripts are outside the project; a run on a made-up row showed it.
 - `cuwb_sfd` routes with no DRC violation but misses WC setup by 35.7 ps from `i_acq_evt` to `u_match.f1_down_r`, because hold buffers on that input and a 24-bit add share one cycle.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
-- `.ci/run` has not been timed on 8 cores or on an idle machine on this revision (2,440 s on 2 cores here, 2,332 s on 8 busy cores on an earlier revision), because the machine was shared with the layout runs.
+- The gate-level checks have not run on the netlist of this revision, because its synthesis ended too late in the session.
+- The per-unit synthesis tables of `doc/implementation.rst` come from the revision before the blanking test, because the new run was not taken into them in the time.
+- `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (1,073 s of steps on 8 cores beside synthesis; 2,440 s on 2 cores on the revision before), because the machine was shared with synthesis and layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
 - Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against early energy in the STS alone, and three top-level cases fail.
