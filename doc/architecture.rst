@@ -445,11 +445,13 @@ current.
 
 The rows below are printed by ``make pnr-report``, each laid out on the
 revision in its last column, whose RTL of the row and constraints are those
-of this revision. The rows of 05dab07 and 5cba285 were laid out with the flow
-settings of this revision. The other rows come from earlier runs whose
-work folders are not kept, so a ``make pnr-report`` on this revision lists
-them as missing. Their RTL files and constraints are unchanged since, and
-they were laid out before the flow settings joined the sources of a row.
+of this revision. The rows of b878aab, 8f7c523 and d63799d were laid out
+with the flow settings of this revision, and ``make pnr-report`` over those
+four rows passes on it. The rows of 05dab07 were laid out with the same flow
+settings, and the other rows before the flow settings joined the sources of
+a row. The work folders of those earlier runs are not kept, so a ``make
+pnr-report`` on this revision lists them as missing. Their RTL files and
+constraints are unchanged since.
 
 .. list-table::
    :header-rows: 1
@@ -707,28 +709,50 @@ they were laid out before the flow settings joined the sources of a row.
      - 0
      - 0
      - 05dab07
-   * - ``cuwb_fp`` at SPAN 32 BINS 16
-     - 44,437
-     - 5,845
-     - 0.43
-     - 4.6
-     - 74.0
-     - 689.8
+   * - ``cuwb_fe_nbi_det``
+     - 29,615
+     - 3,938
+     - 0.41
+     - 37.6
+     - 70.9
+     - 545.0
      - 24.5
      - 0
      - 0
-     - 5cba285
+     - b878aab
+   * - ``cuwb_fe_nbi_cancel``
+     - 22,675
+     - 2,982
+     - 0.41
+     - 230.1
+     - 65.9
+     - 796.1
+     - 22.5
+     - 0
+     - 0
+     - b878aab
+   * - ``cuwb_fp`` at SPAN 32 BINS 16
+     - 45,434
+     - 5,967
+     - 0.43
+     - 45.2
+     - 71.1
+     - 724.9
+     - 23.6
+     - 0
+     - 0
+     - d63799d
    * - ``cuwb_sts_corr`` at LANES 4
-     - 33,665
-     - 4,676
+     - 34,745
+     - 4,908
      - 0.42
-     - 419.3
-     - 66.0
-     - 869.3
-     - 19.0
+     - 321.2
+     - 71.2
+     - 832.5
+     - 21.8
      - 0
      - 0
-     - 5cba285
+     - 8f7c523
 
 Every row in the table routes with no DRC violation and no unrouted net, and
 every row except ``cuwb_sfd`` meets setup and hold at both corners. The rows of 1011432 were repaired with
