@@ -304,7 +304,7 @@ cycle, and with the fault ``make gls-top`` fails on register 0x110.
 With ``GLS_UNITS=1`` the gate-level targets have not run on unit netlists
 of this revision, because no unit has been synthesized alone on it. The
 gate-level checks have not run on the netlist of this revision's RTL,
-because its synthesis ended too late in the session, and the per-unit tables
+because its synthesis ended too late for them, and the per-unit tables
 of the synthesis chapter come from the revision before the blanking test.
 
 Icarus gives a wrong ``$isunknown`` on a concatenation, so the gate-level

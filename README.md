@@ -151,7 +151,7 @@ gives the detail of each entry.
 - `cuwb_sfd` routes with no DRC violation but misses WC setup by 35.7 ps from `i_acq_evt` to `u_match.f1_down_r`, because hold buffers on that input and a 24-bit add share one cycle.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
-- The gate-level checks have not run on the netlist of this revision, because its synthesis ended too late in the session.
+- The gate-level checks have not run on the netlist of this revision, because its synthesis ended too late for them.
 - The per-unit synthesis tables of `doc/implementation.rst` come from the revision before the blanking test, because the new run was not taken into them in the time.
 - `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (1,073 s of steps on 8 cores beside synthesis; 2,440 s on 2 cores on the revision before), because the machine was shared with synthesis and layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
