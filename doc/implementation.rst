@@ -15,13 +15,11 @@ module per unit named ``cuwb_<unit>$cuwb_top.u_<unit>``. The flow's default of
 keeping every module above 1,000 gates makes Yosys 0.69 crash in ``opt_clean``,
 and a flat run of the block did not finish technology mapping in 1 h 53 min.
 
-The tables below are from ``make synth`` on the RTL before the blanking
-test of the first path (revision b878aab), in a run of 1 h 19 min on the
-shared machine. On this revision's RTL ``make synth`` gives 1,111,839 cells
-and 141,407 flops for the whole block, with a worst setup slack of +461.2 ps
-at WC (from ``u_corr.o_rd_start`` to a fold buffer of ``cuwb_acq``) and
-+927.4 ps at BC, and the same output and macro-input hold figures as below.
-Its tables per unit have not been taken into this chapter.
+The tables below are from ``make synth`` on this revision's RTL, in a run
+of 1 h 2 min on the shared machine, with a CI run beside it. The RTL of
+``cuwb_fe``, ``cuwb_acq`` and ``cuwb_sfd`` is the same as at revision b878aab,
+yet their cell counts differ from that revision's run by up to 0.6%; the
+cause was not looked into.
 
 Slack is from the netlist before placement, with ideal clocks and no wires,
 against the port timing of section Layout runs of the architecture chapter.
@@ -47,28 +45,28 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - BC setup (ps)
      - BC hold (ps)
    * - cuwb_fe
-     - 65,185
-     - 10,109
+     - 64,796
+     - 10,046
      - 5,052
-     - 551.1
+     - 561.0
      - 40.9
-     - 1,109.6
+     - 1,108.3
      - **-15.8**
    * - cuwb_acq
-     - 466,821
-     - 64,253
+     - 467,286
+     - 64,521
      - 74,877
-     - 360.1
+     - 461.2
      - 53.8
-     - 1,208.1
+     - 1,247.8
      - 16.7
    * - cuwb_sfd
-     - 62,042
-     - 10,349
+     - 62,138
+     - 10,344
      - 6,732
-     - 599.9
+     - 525.4
      - 53.8
-     - 1,009.4
+     - 1,009.5
      - **-1.2**
    * - cuwb_sts_feed
      - 5,512
@@ -79,12 +77,12 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 1,053.2
      - 17.2
    * - cuwb_sts_corr
-     - 208,906
-     - 26,254
-     - 28,524
-     - 945.7
+     - 211,296
+     - 26,588
+     - 28,826
+     - 977.2
      - 55.0
-     - 1,407.4
+     - 1,406.8
      - 17.2
    * - cuwb_seg_comb
      - 72,941
@@ -95,12 +93,12 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 1,028.4
      - **-18.5**
    * - cuwb_fp
-     - 214,107
-     - 25,049
-     - 13,862
-     - 699.7
+     - 215,077
+     - 25,134
+     - 13,879
+     - 675.6
      - 53.8
-     - 1,364.4
+     - 1,355.6
      - 16.7
    * - cuwb_csr
      - 12,793
@@ -111,22 +109,22 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 927.4
      - 17.2
    * - cuwb_top
-     - 1,108,307
-     - 149,937
-     - 141,088
-     - 360.1
+     - 1,111,839
+     - 150,556
+     - 141,407
+     - 461.2
      - 35.0
      - 927.4
      - **-18.5**
 
 The whole block meets setup at both corners. Its worst path at WC runs from
-a lane request of the ``cuwb_acq`` correlator (``u_corr.lane_req``) to its
-drain register (``u_corr.drain_r``). The paths between units are those
+the read start of the ``cuwb_acq`` correlator (``u_corr.o_rd_start``) to a
+fold buffer of the same unit (``u_fold``). The paths between units are those
 launched by a flop or macro that enter a unit through one of its input pins
-(33,977 endpoints). For each receiving unit the table below gives the worst
+(34,286 endpoints). For each receiving unit the table below gives the worst
 of them, and every one meets setup and hold at both corners. The worst setup
 path at WC runs from the pass confirmation of the ``cuwb_acq`` controller
-(``u_ctl.o_pass_confirmed``) to ``u_match.f1_down_r`` in ``cuwb_sfd``. The
+(``u_ctl.o_pass_confirmed``) to ``u_match.f1_up_r`` in ``cuwb_sfd``. The
 worst hold path at BC runs from the CIR page register of ``cuwb_csr``
 (``u_regs.cir_page_r``) to the read enable of the CIR RAM of ``cuwb_sfd``.
 
@@ -139,29 +137,29 @@ worst hold path at BC runs from the CIR page register of ``cuwb_csr``
      - BC setup (ps)
      - BC hold (ps)
    * - cuwb_fe
-     - 694.7
+     - 710.6
      - 54.9
-     - 1,373.2
+     - 1,374.1
      - 17.1
    * - cuwb_acq
-     - 678.8
-     - 56.2
-     - 1,370.2
-     - 17.7
+     - 737.1
+     - 55.0
+     - 1,392.6
+     - 17.2
    * - cuwb_sfd
-     - 610.6
+     - 578.5
      - 57.7
-     - 1,328.0
+     - 1,318.3
      - 14.3
    * - cuwb_sts_feed
      - 969.5
-     - 99.3
+     - 98.3
      - 1,376.8
      - 38.4
    * - cuwb_sts_corr
-     - 1,008.2
+     - 1,014.3
      - 59.9
-     - 1,407.4
+     - 1,406.8
      - 19.3
    * - cuwb_seg_comb
      - 731.8
@@ -169,9 +167,9 @@ worst hold path at BC runs from the CIR page register of ``cuwb_csr``
      - 1,382.1
      - 18.0
    * - cuwb_fp
-     - 879.7
+     - 907.3
      - 55.0
-     - 1,455.5
+     - 1,467.8
      - 17.2
    * - cuwb_csr
      - 1,408.1
@@ -227,10 +225,10 @@ on the netlist above.
      - Peak memory
    * - ``make gls-reset``
      - pass, 425 checks
-     - 2 min (Icarus compile 49 s, run 36 s)
+     - 2 min (Icarus compile 51 s, run 36 s)
      - 6.3 GB, in the Icarus compile
    * - ``make gls-top``
      - pass, ``los_l31_d4_seg1`` with seed 1, 1,063 words equal to the
        model
-     - 17 min (simulation 145 s)
+     - 17 min (simulation 158 s)
      - 3.3 GB, in the Verilator build of ``cuwb_acq``

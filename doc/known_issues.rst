@@ -275,6 +275,14 @@ search of ``cuwb_acq_peak`` compares 39-bit powers in one stage, and
 ``cuwb_fp`` compares nine kept block ends of 26 bits with the RMARKER in one
 stage at the SFD match.
 
+``cuwb_sts_corr_blank`` repeats the tap decode (``hit_r``) and the hold of
+``cuwb_sts_corr_energy``: both count per tap from the same lane entries,
+the blanked samples decoded one stage later so that a count moves in the
+same cycle as the energy of its sample. One block could serve both,
+with the blank mark as a second enable. They are kept apart because the
+change would come after the layout and the sign-off of ``cuwb_sts_corr`` on
+this revision.
+
 ``make pnr-report`` fails on this revision. ``cuwb_sfd`` routes with no DRC
 violation but misses setup at WC by 35.7 ps on the path from the input port
 ``i_acq_evt`` through about 20 hold buffers into a 24-bit add that ends in
@@ -302,10 +310,7 @@ fault. The testbench reads the result block a second time after one idle
 cycle, and with the fault ``make gls-top`` fails on register 0x110.
 
 With ``GLS_UNITS=1`` the gate-level targets have not run on unit netlists
-of this revision, because no unit has been synthesized alone on it. The
-gate-level checks have not run on the netlist of this revision's RTL,
-because its synthesis ended too late for them, and the per-unit tables
-of the synthesis chapter come from the revision before the blanking test.
+of this revision, because no unit has been synthesized alone on it.
 
 Icarus gives a wrong ``$isunknown`` on a concatenation, so the gate-level
 testbenches test for X with a reduction XOR.
