@@ -259,12 +259,6 @@ change of ``SYSTIME_HI`` (2^25 cycles, 86 minutes).
 The random packets never change the ``SFD_LOSS`` fields, and the cover
 points do not sample the ``PRE_LOSS`` event.
 
-The steps of ``.ci/run`` took 1,073 s on this revision on 8 cores, in a
-clean clone with an empty HOME, while synthesis ran beside it (lint and elab
-12 s, test 427 s, coverage 84 s, formal 35 s, mutants 514 s). It has not
-been timed on 2 cores on this revision. The revision before took 2,440 s on
-2 cores pinned with ``taskset``, inside the two-hour limit.
-
 Implementation
 --------------
 

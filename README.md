@@ -101,7 +101,7 @@ the RTL on every top-level case.
 | Synthesis | whole block at full size, 1,111,839 cells, setup met at WC (+461.2 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of `make synth` | pass | `make gls-reset`, `make gls-top` |
 | Layout | 25 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr` and `cuwb_fp` at their layout sizes and `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on this revision's RTL (`make pnr-report` over those four rows passes), 5 pieces on the revision before it and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_sfd` routed clean but misses WC setup by 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 1,073 s of steps on 8 cores of a clean clone with an empty HOME, with synthesis running beside it (lint and elab 12 s, test 427 s, coverage 84 s, formal 35 s, mutants 514 s) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| CI time | 879 s of steps on 8 cores of a clean clone with an empty HOME (lint and elab 12 s, test 347 s, coverage 54 s, formal 27 s, mutants 439 s); 2,451 s on 2 cores pinned with `taskset`, with synthesis on the other cores | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
@@ -152,6 +152,5 @@ gives the detail of each entry.
 - `cuwb_sfd` routes with no DRC violation but misses WC setup by 35.7 ps from `i_acq_evt` to `u_match.f1_down_r`, because hold buffers on that input and a 24-bit add share one cycle.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
-- `.ci/run` has not been timed on 2 cores or on an idle machine on this revision (1,073 s of steps on 8 cores beside synthesis; 2,440 s on 2 cores on the revision before), because the machine was shared with synthesis and layout runs.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
 - Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against early energy in the STS alone, and three top-level cases fail.
