@@ -421,7 +421,7 @@ def shortening_check(records, kind, lines):
                      f"{min(sat)} to {max(sat)}")
     paired = [r["clean"] for r in group if "clean" in r]
     lines.append(f"  without the early energy {sum(bool(r['inconsistent']) for r in paired)} raised INCONSISTENT, "
-                 f"{sum(bool(r['no_fp']) for r in paired)} of them with NO_FP, {sum(not r['valid'] for r in paired)} "
+                 f"{sum(bool(r['inconsistent'] and r['no_fp']) for r in paired)} of them with NO_FP, {sum(not r['valid'] for r in paired)} "
                  f"ended without a result and {sum(r['sat_chips'] > 0 for r in paired)} have saturated chips")
     if unpaired:
         lines.append(f"  {unpaired} of the {len(group)} have no run without the early energy")
