@@ -552,14 +552,14 @@ the preamble first path in position or power, when the STS shows less power
 per pulse at the preamble first path than the preamble does there, or when
 the STS power of the first path is less than eight times the energy that the
 samples of its pulse phase carry without correlation, or when blanking took
-more than 1/64 of the pulses from the taps of the first path (first-path
-chapter, Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
+more than 1/64 of the pulses at any pulse phase, because the taps that set
+the threshold can lie at any phase (first-path chapter, Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
 99% of packets whose early energy carries a copy of the preamble and STS
 pulses uncorrelated with the key unit's polarities, at any power of either,
 and of packets whose STS does not match those polarities. Early energy
 present only during the STS is flagged where it becomes the first path or
 where the blanking of the samples it saturates takes more than 1/64 of the
-pulses of the first path. Otherwise it leaves the first path within 0.3 ns
+pulses at any phase. Otherwise it leaves the first path within 0.3 ns
 as often as the same channel without it does.
 The Consistency section of the first-path chapter states the scope and the
 populations that measure it.

@@ -399,10 +399,11 @@ Consistency
    pulses per segment by at most 15 of them. ``COH_MIN`` is 192, a fixed
    constant.
 
-   The blanking of the first path counts the pulses that blanking took from
-   the taps that place it. ``Bf`` is the largest of elements
-   ``(j + 15) mod 16``, ``j mod 16`` and ``(j + 1) mod 16`` of
-   ``i_sts_blank``. ``BLANK_SHARE`` is 64, a fixed constant.
+   The blanking test counts the pulses that blanking took from the taps that
+   shape the first path. These are the taps that place it, and also the peak
+   and the noise region, which set the threshold and can lie at any pulse
+   phase. ``Bf`` is the largest of the 16 elements of ``i_sts_blank``.
+   ``BLANK_SHARE`` is 64, a fixed constant.
 
    All terms are signed. ``inconsistent`` is set when any of these holds:
 
@@ -446,28 +447,32 @@ Consistency
 
    Why the blanking test holds. The front end zeroes every saturated pair
    and the ``BLANK_HOLD`` pairs after it. Energy that repeats at the pulse
-   period and saturates the ADC together with the first path changes the
-   first-path taps in two ways. Where it saturates in every pulse, the first
-   path loses the samples of its centre, and its local maximum and the
-   interpolation move early. Where it saturates only in the pulses in which
-   it adds to the first path, the key decides which pulses are blanked, so
-   the pulses that remain carry the energy with the sign opposite to the
-   first path and it correlates coherently. Neither change is seen by the
-   position, power or coherence tests. Only the taps ``j - 1``, ``j`` and
-   ``j + 1`` shape ``pos`` once ``j`` is found, so the test bounds the share
-   of pulses that blanking took from them, whatever it took from other
-   phases. A sample that is not blanked lies within the ADC range, so the
-   coherent remainder is at most about ``(128 + a) / (BLANK_SHARE * a)`` of a
-   first path of peak ``a`` LSB per sample, 8% at 30 LSB. Where blanking
-   lowers a later peak or the noise region, the threshold falls and a run
-   can start earlier on noise or residue, which the coherence test then
-   judges.
+   period and saturates the ADC together with a path changes the taps of
+   that path in two ways. Where it saturates in every pulse, the path loses
+   the samples of its centre. Where it saturates only in the pulses in which
+   it adds to the path, the key decides which pulses are blanked, so the
+   pulses that remain carry the energy with the sign opposite to the path
+   and it correlates coherently against it. Neither change is seen by the
+   position, power or coherence tests. At the taps ``j - 1``, ``j`` and
+   ``j + 1`` it moves the local maximum and the interpolation early. At the
+   peak it lowers the peak term of the threshold, and a run can then start
+   on the leading edge of the true path. The samples of that edge ahead of
+   the first saturated pair are never blanked, so the edge correlates in
+   full and passes every other test. In the noise region it lowers the
+   noise term. The test therefore bounds the share of pulses that blanking
+   took at every phase. A sample that is not blanked lies within the ADC
+   range, so at a phase that passes the coherent remainder is at most about
+   ``(128 + a) / (BLANK_SHARE * a)`` of a path of peak ``a`` LSB per sample,
+   8% at 30 LSB, and the first-path taps, the peak and the noise taps move
+   by no more than that. A genuine path that saturates the ADC in more than
+   1/64 of its pulses at one phase is flagged as well, because its blanking
+   shapes the threshold in the same way.
 
    A saturation burst that is not locked to the pulses blanks every phase of
    the pulses it covers. A 64-sample burst with the default ``BLANK_HOLD``
    covers 72 samples and takes 4 or 5 pulses from every tap, so three such
-   bursts pass in the 1,024 pulses of the shortest STS. A channel blanked
-   at every phase in more than 1/64 of its pulses is flagged as well.
+   bursts pass in the 1,024 pulses of the shortest STS and a fourth sets the
+   flag.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
@@ -492,9 +497,9 @@ Consistency
    the first path, the coherence test rejects it except with the probability
    above, also within ``CONS_TAPS`` taps of the true path. Because the gain
    is held from confirmation, such energy can saturate the ADC. Where the
-   blanking that follows takes more than 1/64 of the pulses of the first-path
-   taps, the blanking test sets the flag, and otherwise the first path moves
-   by at most the bound above. In the accuracy runs, with the gain held, the
+   blanking that follows takes more than 1/64 of the pulses at any phase,
+   the blanking test sets the flag, and otherwise the first path and the
+   threshold move by at most the bound above. In the accuracy runs, with the gain held, the
    packets of this kind that report a first path more than 0.3 ns early with
    both flags clear are no more than on the same channels without the
    energy, at the SNR of use case 1 and at high SNR.

@@ -4,7 +4,6 @@ module cuwb_fp_blank
 #(
     localparam int BLANK_SHARE = 64,
     localparam int SHARE_SHIFT = $clog2(BLANK_SHARE),
-    localparam int SEL_W       = $clog2(STS_E_TAPS),
     localparam int PULSE_W     = SEG_W + SEG_LEN_W + 6,
     localparam int LIMIT_W     = PULSE_W - SHARE_SHIFT
 ) (
@@ -12,8 +11,6 @@ module cuwb_fp_blank
     input  sts_blank_t           i_blank,
     input  logic [    SEG_W-1:0] i_seg_count_m1,
     input  logic [SEG_LEN_W-1:0] i_seg_len,
-    input  logic                 i_valid,
-    input  logic [    SEL_W-1:0] i_tap,
     output logic                 o_blanked
 );
 
@@ -25,7 +22,7 @@ module cuwb_fp_blank
 
   // The counts and the configuration hold from before the first STS tap
   // until the next arm or abort, so these stages run free and have settled
-  // long before the first path is known.
+  // long before the evaluation reads the result.
   // on integers, BLANK_SHARE * B > S * Np is B > floor(S * Np / BLANK_SHARE)
   always_ff @(posedge i_clk) begin
     limit_r <= LIMIT_W'((PULSE_W'((SEG_W + 1)'(i_seg_count_m1) + (SEG_W + 1)'(1)) * PULSE_W'({i_seg_len, 6'd0})) >> SHARE_SHIFT);
@@ -34,11 +31,10 @@ module cuwb_fp_blank
     end
   end
 
-  // first-path tap and its neighbours, modulo the pulse period
+  // Every phase is tested, because the peak and the noise region that set
+  // the threshold can lie at any phase, not only at the first-path taps.
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      blanked_r <= over_r[i_tap-SEL_W'(1)] || over_r[i_tap] || over_r[i_tap+SEL_W'(1)];
-    end
+    blanked_r <= |over_r;
   end
 
   assign o_blanked = blanked_r;

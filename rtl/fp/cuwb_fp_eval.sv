@@ -467,14 +467,12 @@ module cuwb_fp_eval
       .o_incoherent(coh_incoherent)
   );
 
-  // blanked samples around the first-path tap against the least blanked phase
+  // blanked share of the most blanked pulse phase
   cuwb_fp_blank u_blank (
       .i_clk         (i_clk),
       .i_blank       (i_sts_blank),
       .i_seg_count_m1(i_cfg.seg_count_m1),
       .i_seg_len     (i_cfg.seg_len),
-      .i_valid       (state_r == ST_CONS),
-      .i_tap         (fp_idx_r[COH_SEL_W-1:0]),
       .o_blanked     (blanked)
   );
 
