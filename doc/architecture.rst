@@ -185,10 +185,13 @@ raised against it later. The fixes are part of the design:
   saturates the ADC in step with the STS pulses takes away the centre of a
   first-path pulse in every pulse and moves the first path early with every
   other test passed. ``cuwb_sts_corr`` therefore also counts the blanked
-  samples of taps 0 to 15, and ``cuwb_fp`` flags a first path whose taps lost
-  more than 1/64 of their pulses to blanking. Blanking that follows the key
-  also leaves the energy coherent in the pulses that remain, so the share is
-  counted against all pulses, not against the least blanked phase.
+  samples of taps 0 to 15, and ``cuwb_fp`` flags a packet in which blanking
+  took more than 1/64 of the pulses at any phase. The phase of the first path
+  is not enough, because blanking of the peak or of the noise region lowers
+  the threshold, and the search can then start on the unblanked leading edge
+  of the true path. Blanking that follows the key also leaves the energy
+  coherent in the pulses that remain, so the share is counted against all
+  pulses, not against the least blanked phase.
 
 ``doc/design_review.rst`` lists every finding with its test.
 

@@ -170,8 +170,8 @@ none and none at high SNR). A test that flags pulse-aligned energy which no
 tap of the STS CIR accounts for would raise the flagged share and is not
 built.
 
-The blanking test passes blanking that takes up to 1/64 of the pulses of
-the first-path taps. Where the key decides which pulses saturate, the pulses
+The blanking test passes blanking that takes up to 1/64 of the pulses at
+every phase. Where the key decides which pulses saturate, the pulses
 that remain carry the early energy coherently, and that remainder, at most
 ``(128 + a) / (64 * a)`` of a first path of peak ``a`` LSB, can still move
 the first path (design review 62). More than three 64-sample saturation

@@ -43,7 +43,7 @@ APB4 register port with an interrupt.
   sub-tap interpolation to 1/64 tap with a programmable edge curvature, STS
   against preamble consistency flag (position, power and power per pulse
   against the preamble, STS power against the pulse energy of its tap, and
-  the share of pulses that blanking took from the first-path taps),
+  the share of pulses that blanking took at any pulse phase),
   quality figure and a 40-bit timestamp.
 - Registers: APB4 map with configuration shadowed at START, events and
   interrupt, counters and a CIR readout window. The C header is
