@@ -257,10 +257,9 @@ FpResult FirstPath::sts_result(const FpEval& eval, uint32_t win_base, int slip, 
   res.energy = sts_energy[res.fp_index % STS_E_TAPS];
   res.incoherent = log_code(fp_code) < log_code(pack_power(res.energy)) + COH_MIN;
 
-  // blanking of the taps that place the first path, against all pulses
-  int j = res.fp_index;
-  res.blank_fp = std::max({sts_blank[(j + 15) % STS_E_TAPS], sts_blank[j % STS_E_TAPS],
-                           sts_blank[(j + 1) % STS_E_TAPS]});
+  // blanking of every pulse phase, against all pulses: the taps that place the first path and
+  // the peak and noise region that set the threshold can lie at any phase
+  res.blank_fp = *std::max_element(sts_blank.begin(), sts_blank.end());
   res.blanked = BLANK_SHARE * int64_t(res.blank_fp) > segments * pulses;
 
   res.cons_other = eval.no_fp || res.pre_none || far || uint32_t(eval.window_code) < floor_code;

@@ -120,7 +120,7 @@ void print_trace(const Model& m, bool full) {
   std::printf("pulse energy");
   for (uint64_t energy : m.corr.energy) std::printf(" %llu", (unsigned long long)energy);
   std::printf("\n");
-  std::printf("blanked samples of the first-path taps %u, blanked %d\n", f.blank_fp, f.blanked);
+  std::printf("blanked samples, largest over the pulse phases %u, blanked %d\n", f.blank_fp, f.blanked);
   std::printf("blanked samples");
   for (uint32_t count : m.corr.blank) std::printf(" %u", count);
   std::printf("\n");

@@ -434,7 +434,7 @@ struct FpResult {
   bool blanked = false;
   bool cons_other = false;
   uint64_t energy = 0;
-  uint32_t blank_fp = 0;
+  uint32_t blank_fp = 0;  // Bf, the largest blanked-sample count over the 16 pulse phases
   int fp_index = 0;
   int pos = 0;
   int64_t frac_term = 0;
