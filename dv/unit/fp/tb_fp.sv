@@ -112,7 +112,7 @@ package tb_fp_pkg;
   localparam int BLANK_FAR_SET = 1;
   localparam int BLANK_EDGE_CLEAR = 2;
   localparam int BLANK_EDGE_SET = 3;
-  localparam int BLANK_OTHERS = 4;
+  localparam int BLANK_AWAY = 4;
 
   // first-path taps whose neighbours wrap around the 16 elements
   localparam int BLANK_TAPS[4] = '{0, 15, 16, 255};
@@ -167,11 +167,10 @@ package tb_fp_pkg;
     return (random.next() & BLANK_MAX) >> random.range(0, STS_B_W - 1);
   endfunction
 
-  // Bf and the seventh condition for first-path tap j
-  function automatic bit blanked(blank_t counts, int j, int unsigned pulses, output int unsigned fp_count);
-    fp_count = counts[(j + 15) % STS_E_TAPS];
-    if (counts[j % STS_E_TAPS] > fp_count) fp_count = counts[j % STS_E_TAPS];
-    if (counts[(j + 1) % STS_E_TAPS] > fp_count) fp_count = counts[(j + 1) % STS_E_TAPS];
+  // Bf, the largest count over the 16 pulse phases, and the seventh condition
+  function automatic bit blanked(blank_t counts, int unsigned pulses, output int unsigned fp_count);
+    fp_count = 0;
+    foreach (counts[r]) if (counts[r] > fp_count) fp_count = counts[r];
     return BLANK_SHARE * longint'(fp_count) > longint'(pulses);
   endfunction
 
@@ -451,14 +450,18 @@ package tb_fp_pkg;
     int coh_edge_clear;
 
     // results whose flag the blanking test decided, in all and at the limit,
-    // by first-path tap and the element of Bf, with Bf on a wrapped element,
-    // at the smallest and largest S * Np, and at the limit with the other 13
-    // elements above it
+    // at the limit by the pulse phase that alone holds Bf, by first-path tap
+    // and the element of Bf among j - 1, j and j + 1, with Bf on a wrapped
+    // element, at the smallest and largest S * Np, and with the elements
+    // j - 1, j and j + 1 at most at the limit while another phase is above
+    // it, in all and by one count
     blank_t sts_blank;
     int blank_set;
     int blank_clear;
     int blank_edge_set;
     int blank_edge_clear;
+    int blank_phase_set[STS_E_TAPS];
+    int blank_phase_clear[STS_E_TAPS];
     int blank_tap_set[4][3];
     int blank_tap_clear[4][3];
     int blank_wrap_set;
@@ -467,7 +470,8 @@ package tb_fp_pkg;
     int blank_small_clear;
     int blank_large_set;
     int blank_large_clear;
-    int blank_others;
+    int blank_away_set;
+    int blank_away_edge_set;
 
     // feed values held through the packet
     int unsigned win_base;
@@ -592,36 +596,43 @@ package tb_fp_pkg;
         end
       end
 
-      // the blanking test again, on the elements this testbench drove
-      if (!r.no_fp) begin
+      // The blanking test again, on the elements this testbench drove. Bf
+      // does not depend on the first path, so it is checked without one too.
+      begin
         int j = int'(cuwb_model_fp_out(OUT_INDEX));
         int unsigned pulses = cfg.seg_count * 64 * cfg.seg_len;
         int unsigned fp_count;
-        int unsigned other_count = 0;
-        int most_at = -1;
+        int unsigned near_count = 0;
+        int most_phase = -1;
+        int most_at = -2;
         int most_ties = 0;
-        bit rule = blanked(sts_blank, j, pulses, fp_count);
+        bit rule = blanked(sts_blank, pulses, fp_count);
         longint excess = BLANK_SHARE * longint'(fp_count) - longint'(pulses);
         sb.check(blank_flag == rule && cuwb_model_fp_out(OUT_BLANK_FP) == longint'(fp_count),
-                 $sformatf("model Bf %0d blanked %0d, testbench j %0d Bf %0d blanked %0d, S*Np %0d",
-                           cuwb_model_fp_out(OUT_BLANK_FP), blank_flag, j, fp_count, rule, pulses));
-        foreach (sts_blank[k]) begin
-          int d = (k - j % STS_E_TAPS + STS_E_TAPS + 1) % STS_E_TAPS - 1;
-          if (d > 1 && sts_blank[k] > other_count) other_count = sts_blank[k];
-        end
-        for (int d = -1; d <= 1; d++)
-          if (sts_blank[(j + 16 + d) % STS_E_TAPS] == fp_count) begin
-            most_at = d;
+                 $sformatf("model Bf %0d blanked %0d, testbench Bf %0d blanked %0d, S*Np %0d",
+                           cuwb_model_fp_out(OUT_BLANK_FP), blank_flag, fp_count, rule, pulses));
+        foreach (sts_blank[k])
+          if (sts_blank[k] == fp_count) begin
+            most_phase = k;
             most_ties++;
           end
+        for (int d = -1; d <= 1; d++) begin
+          int k = (j + STS_E_TAPS + d) % STS_E_TAPS;
+          if (sts_blank[k] > near_count) near_count = sts_blank[k];
+          if (k == most_phase) most_at = d;
+        end
         if (!other && !short_sts && !coh) begin
           if (rule) blank_set++;
           else blank_clear++;
           if (excess == BLANK_SHARE) blank_edge_set++;
           if (excess == 0) blank_edge_clear++;
+          if (most_ties == 1 && excess == BLANK_SHARE) blank_phase_set[most_phase]++;
+          if (most_ties == 1 && excess == 0) blank_phase_clear[most_phase]++;
           foreach (BLANK_TAPS[k])
-            if (j == BLANK_TAPS[k] && most_ties == 1 && excess == BLANK_SHARE) blank_tap_set[k][most_at + 1]++;
-            else if (j == BLANK_TAPS[k] && most_ties == 1 && excess == 0) blank_tap_clear[k][most_at + 1]++;
+            if (j == BLANK_TAPS[k] && most_ties == 1 && most_at > -2 && excess == BLANK_SHARE)
+              blank_tap_set[k][most_at + 1]++;
+            else if (j == BLANK_TAPS[k] && most_ties == 1 && most_at > -2 && excess == 0)
+              blank_tap_clear[k][most_at + 1]++;
           if (most_ties == 1 && (j % STS_E_TAPS == 0 && most_at == -1 || j % STS_E_TAPS == 15 && most_at == 1)) begin
             if (excess == BLANK_SHARE) blank_wrap_set++;
             if (excess == 0) blank_wrap_clear++;
@@ -630,7 +641,10 @@ package tb_fp_pkg;
           if (pulses == 64 && excess == 0) blank_small_clear++;
           if (pulses == 65536 && excess == BLANK_SHARE) blank_large_set++;
           if (pulses == 65536 && excess == 0) blank_large_clear++;
-          if (excess == 0 && BLANK_SHARE * longint'(other_count) > longint'(pulses)) blank_others++;
+          if (rule && BLANK_SHARE * longint'(near_count) <= longint'(pulses)) begin
+            blank_away_set++;
+            if (excess == BLANK_SHARE) blank_away_edge_set++;
+          end
         end
       end
 
@@ -950,7 +964,7 @@ module tb_fp;
   endfunction
 
   function automatic int add_sts_pass(fp_schedule plan, cir_shape shape, int gap_percent, int coh_mode = COH_ANY,
-                                      int blank_mode = BLANK_ANY, int blank_side = -2);
+                                      int blank_mode = BLANK_ANY, int blank_side = -2, int blank_phase = -1);
     int order[$];
     int first = plan.now();
     int last;
@@ -958,7 +972,7 @@ module tb_fp;
     last = plan.pass(random, shape, order, 1'b1, gap_percent);
     while (!plan.beat[first].valid) first++;
     draw_energy(plan, shape, coh_mode);
-    draw_blank(plan, env.cfg, blank_mode, blank_side);
+    draw_blank(plan, env.cfg, blank_mode, blank_side, blank_phase);
     plan.energy_from = first - random.range(1, 8);
     if (plan.energy_from < 1) plan.energy_from = 1;
     plan.energy_until = last + STS_DONE + 2;
@@ -1030,40 +1044,63 @@ module tb_fp;
     end
   endfunction
 
-  // Blanked samples for the STS pass. Bf goes on the given side of the
-  // first-path tap (-1, 0, +1) with a count drawn from the mode, exactly at
-  // the limit S * Np / BLANK_SHARE or one above it, or far from it. The other
-  // two tested elements stay below Bf. The remaining 13 elements take any
-  // count, or only counts above the limit in BLANK_OTHERS, where Bf is exactly
-  // at the limit.
-  function automatic void draw_blank(fp_schedule plan, fp_config cfg, int mode, int side);
+  // Blanked samples for the STS pass. Bf goes on the element at the given
+  // offset from the first-path tap j (-1 to 14, drawn when below -1), or on
+  // the given pulse phase when that is not negative, with a count drawn from
+  // the mode, exactly at the limit S * Np / BLANK_SHARE or one above it, or
+  // far from it. At the limit and far below it the other 15 elements stay
+  // below the limit, and one above it they stay at most at the limit. Far
+  // above it they take any count. In BLANK_AWAY, Bf goes on a phase away from
+  // j - 1, j and j + 1, at one above the limit or anywhere above it, while
+  // those three stay at most at the limit, so that only that phase sets the
+  // flag, which the old test of the three first-path elements missed. The
+  // offset then lies in 2 to 14, and a given phase is used when it is away.
+  function automatic void draw_blank(fp_schedule plan, fp_config cfg, int mode, int side, int phase = -1);
     rng draw = env.blanks;
     int j = plan.fp_index < 0 ? 0 : plan.fp_index;
     int taps[3] = '{(j + 15) % STS_E_TAPS, j % STS_E_TAPS, (j + 1) % STS_E_TAPS};
     int limit = cfg.seg_count * cfg.seg_len;
     int top;
-    bit at_limit;
+    int at;
 
-    if (mode == BLANK_ANY) mode = draw.range(BLANK_RANDOM, BLANK_OTHERS);
+    if (mode == BLANK_ANY) mode = draw.range(BLANK_RANDOM, BLANK_AWAY);
     if (mode == BLANK_RANDOM) begin
       foreach (plan.blank[r]) plan.blank[r] = any_blank(draw);
       return;
     end
-    if (side < -1) side = draw.range(-1, 1);
+    if (mode == BLANK_AWAY) begin
+      if (phase >= 0 && !(phase inside {taps})) at = phase;
+      else at = (j + (side >= 2 ? side : draw.range(2, 14))) % STS_E_TAPS;
+    end else if (phase >= 0) begin
+      at = phase % STS_E_TAPS;
+    end else begin
+      if (side < -1) side = draw.range(-1, 1);
+      at = (j + STS_E_TAPS + side) % STS_E_TAPS;
+    end
 
     case (mode)
-      BLANK_EDGE_CLEAR, BLANK_OTHERS: top = limit;
+      BLANK_EDGE_CLEAR: top = limit;
       BLANK_EDGE_SET: top = limit + 1;
+      BLANK_AWAY: top = draw.chance(50) ? limit + 1 : draw.range(limit + 2, BLANK_MAX);
       BLANK_FAR_CLEAR: top = draw.chance(20) ? 0 : draw.range(0, limit - 1);
       default: top = draw.chance(30) ? draw.range(limit + 2, BLANK_MAX) : draw.range(limit + 2, 4 * limit + 2);
     endcase
-    at_limit = mode == BLANK_EDGE_CLEAR || mode == BLANK_EDGE_SET || mode == BLANK_OTHERS;
 
-    foreach (plan.blank[r])
-      if (mode == BLANK_OTHERS) plan.blank[r] = draw.chance(20) ? BLANK_MAX : draw.range(limit + 1, BLANK_MAX);
-      else plan.blank[r] = draw.chance(50) ? any_blank(draw) : draw.range(0, BLANK_MAX);
-    foreach (taps[k]) plan.blank[taps[k]] = !at_limit && draw.chance(10) || top == 0 ? top : draw.range(0, top - 1);
-    plan.blank[taps[side + 1]] = top;
+    foreach (plan.blank[r]) begin
+      bit near = r inside {taps};
+      case (mode)
+        BLANK_FAR_CLEAR: plan.blank[r] = draw.chance(10) || top == 0 ? top : draw.range(0, top - 1);
+        BLANK_EDGE_CLEAR: plan.blank[r] = draw.chance(10) ? 0 : draw.range(0, limit - 1);
+        BLANK_EDGE_SET: plan.blank[r] = draw.chance(30) ? limit : draw.range(0, limit);
+        BLANK_AWAY:
+          if (near || top == limit + 1 || draw.chance(50)) plan.blank[r] = draw.chance(30) ? limit : draw.range(0, limit);
+          else plan.blank[r] = draw.chance(50) ? any_blank(draw) : draw.range(0, BLANK_MAX);
+        default: plan.blank[r] = draw.chance(50) ? any_blank(draw) : draw.range(0, BLANK_MAX);
+      endcase
+    end
+    // one of the first-path elements exactly at the limit in half the away cases
+    if (mode == BLANK_AWAY && draw.chance(50)) plan.blank[taps[draw.range(0, 2)]] = limit;
+    plan.blank[at] = top;
   endfunction
 
   task automatic start(string name, int unsigned seed, fp_config cfg);
@@ -1291,7 +1328,7 @@ module tb_fp;
   // count.
   task automatic level_case(string name, int unsigned seed, real margin_max, real margin_shift = 0.0,
                             int coh_mode = COH_CLEAR, int blank_mode = BLANK_FAR_CLEAR, int fp_tap = -1,
-                            int blank_side = -2, int seg_count = 0, int seg_len = 0);
+                            int blank_side = -2, int seg_count = 0, int seg_len = 0, int blank_phase = -1);
     fp_schedule plan = new();
     fp_config cfg = new();
     cir_shape shape;
@@ -1382,7 +1419,7 @@ module tb_fp;
     shape = new(NTAP);
     shape.noise(random, sts_mean);
     shape.path(random, cfg.win_pre, sts_pow);
-    void'(add_sts_pass(plan, shape, random.range(0, 20), coh_mode, blank_mode, blank_side));
+    void'(add_sts_pass(plan, shape, random.range(0, 20), coh_mode, blank_mode, blank_side, blank_phase));
     env.run(plan);
     sb.check(cuwb_model_fp_out(OUT_PRE_N) == passes && cuwb_model_fp_out(OUT_PRE_NONE) == 0,
              $sformatf("model pass count %0d, passes since the confirmation %0d", cuwb_model_fp_out(OUT_PRE_N),
@@ -1613,10 +1650,20 @@ module tb_fp;
       level_case($sformatf("blank_limit_any_%0d", k), seed + 330 + k, 1.0, -3.0, COH_CLEAR,
                  k % 2 == 0 ? BLANK_EDGE_CLEAR : BLANK_EDGE_SET);
 
-    // only the other 13 elements above the limit, which must not set the flag
-    for (int k = 0; k < 8; k++)
-      level_case($sformatf("blank_others_%0d", k), seed + 340 + k, 1.0, -3.0, COH_CLEAR, BLANK_OTHERS,
-                 k < 4 ? BLANK_TAPS[k] : -1, k % 3 - 1, k == 0 ? 1 : k == 1 ? 4 : 0, k == 0 ? 1 : k == 1 ? 256 : 0);
+    // A phase away from the first-path taps above the limit while those
+    // three stay at most at it, which must set the flag, on the wrapping
+    // first-path taps and drawn ones, at offsets 2 to 14 from the first-path
+    // tap and S * Np from 64 to 65,536.
+    for (int k = 0; k < 16; k++)
+      level_case($sformatf("blank_away_%0d", k), seed + 440 + k, 1.0, -3.0, COH_CLEAR, BLANK_AWAY,
+                 k < 4 ? BLANK_TAPS[k] : -1, 2 + k % 13, k < 5 ? BLANK_SEGMENTS[k] : 0, k < 5 ? BLANK_SEG_LEN[k] : 0);
+
+    // Bf at the limit and one above it on each pulse phase alone, so that
+    // every element of the reduction decides the flag both ways
+    for (int k = 0; k < 2 * STS_E_TAPS; k++)
+      level_case($sformatf("blank_phase_%0d", k), seed + 400 + k, 1.0, -3.0, COH_CLEAR,
+                 k % 2 == 0 ? BLANK_EDGE_CLEAR : BLANK_EDGE_SET, -1, -2, BLANK_SEGMENTS[(k / 2) % 5],
+                 BLANK_SEG_LEN[(k / 2) % 5], k / 2);
 
     // far from the limit
     for (int k = 0; k < 16; k++)
@@ -1648,10 +1695,11 @@ module tb_fp;
     begin
       bit covered;
       string taps = "";
+      string phases = "";
       covered = env.blank_set > 0 && env.blank_clear > 0 && env.blank_edge_set > 0 && env.blank_edge_clear > 0 &&
                 env.blank_wrap_set > 0 && env.blank_wrap_clear > 0 && env.blank_small_set > 0 &&
                 env.blank_small_clear > 0 && env.blank_large_set > 0 && env.blank_large_clear > 0 &&
-                env.blank_others > 0;
+                env.blank_away_set > 0 && env.blank_away_edge_set > 0;
       foreach (BLANK_TAPS[k]) begin
         taps = {taps, $sformatf(" %0d:", BLANK_TAPS[k])};
         for (int d = 0; d < 3; d++) begin
@@ -1659,18 +1707,25 @@ module tb_fp;
           taps = {taps, $sformatf("%s%0d/%0d", d == 0 ? "" : ",", env.blank_tap_set[k][d], env.blank_tap_clear[k][d])};
         end
       end
+      for (int r = 0; r < STS_E_TAPS; r++) begin
+        covered &= env.blank_phase_set[r] > 0 && env.blank_phase_clear[r] > 0;
+        phases = {phases, $sformatf(" %0d:%0d/%0d", r, env.blank_phase_set[r], env.blank_phase_clear[r])};
+      end
       sb.check(covered, $sformatf({"flag decided by the blanking test: set in %0d results, clear in %0d, at the limit ",
-                                   "%0d/%0d, wrapped %0d/%0d, S*Np 64 %0d/%0d, 65536 %0d/%0d, others above %0d, ",
-                                   "taps%s"}, env.blank_set, env.blank_clear, env.blank_edge_set,
+                                   "%0d/%0d, wrapped %0d/%0d, S*Np 64 %0d/%0d, 65536 %0d/%0d, ",
+                                   "set away from the first path %0d, by one count %0d, taps%s, phases%s"},
+                                  env.blank_set, env.blank_clear, env.blank_edge_set,
                                   env.blank_edge_clear, env.blank_wrap_set, env.blank_wrap_clear,
                                   env.blank_small_set, env.blank_small_clear, env.blank_large_set,
-                                  env.blank_large_clear, env.blank_others, taps));
+                                  env.blank_large_clear, env.blank_away_set, env.blank_away_edge_set, taps, phases));
       $display("%s", $sformatf({"blank_coverage     flag decided by the blanking test: set in %0d results, clear in %0d, ",
                                 "at the limit set %0d clear %0d, wrapped set %0d clear %0d, S*Np 64 set %0d clear %0d, ",
-                                "S*Np 65536 set %0d clear %0d, others above %0d, tap:set/clear by element%s"},
+                                "S*Np 65536 set %0d clear %0d, set away from the first path %0d, by one count %0d, ",
+                                "tap:set/clear by element%s, phase:set/clear at the limit%s"},
                                env.blank_set, env.blank_clear, env.blank_edge_set, env.blank_edge_clear,
                                env.blank_wrap_set, env.blank_wrap_clear, env.blank_small_set, env.blank_small_clear,
-                               env.blank_large_set, env.blank_large_clear, env.blank_others, taps));
+                               env.blank_large_set, env.blank_large_clear, env.blank_away_set,
+                               env.blank_away_edge_set, taps, phases));
     end
     sb.end_run("fp unit test");
   end
