@@ -232,11 +232,12 @@ before (set ``MUT_SEED`` and ``MUT_COUNT``). The first 30 rows were drawn with
 seed ``cuwb-mutants-1`` by an earlier version of the script, which knew more
 forms of each operator, so not every one of them would be drawn again by the
 rules above. Rows m31 and m32 were chosen by hand for the pulse energy and
-the coherence test, and m33 and m34 for the blanked-sample count and the
-blanking test. Rows m35 and m36 were chosen by hand for the blanking test
-over every pulse phase: m35 leaves phase 15 out of the reduction, and m36
-sets the flag only when every phase is over the limit. They carry no seed. A row is removed only when its bug does not build or its line is
-gone, and the commit that removes it says which.
+the coherence test, m33 and m34 for the blanked-sample count and the
+blanking test, and m35 and m36 for the reduction of that test over every
+pulse phase (m35 leaves phase 15 out, m36 sets the flag only when every
+phase is over the limit). They carry no seed. A row is removed only when its
+bug does not build or its line is gone, and the commit that removes it says
+which.
 
 Table
 -----

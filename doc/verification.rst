@@ -37,7 +37,7 @@ with ``N passed, N failed``.
      - every tap of every handed bank, hand-off timing, both window parities, overlapping segments, drops and inserts, an insert inside a segment's first pulse, the pulse energy and the blanked-sample counts in every cycle, with blanking drawn in runs, locked to the pulse phase and on every chip, next to inserts of both parities, cleared by reset, arm and abort, up to its largest value over four segments of 131,072 chips
    * - ``cuwb_fp``
      - ``make test-unit-fp``
-     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only, the STS power per pulse against the preamble's on both sides of ``CONS_PRE`` and within 0.1 octave of it, with both combining modes, random preamble codes, a pass count restarted by an SFD timeout, and the coherence test decided both ways by one step of ``LG`` from its limit, with the other energies on the opposite side, and the blanking test at its limit for ``S * Np`` from 64 to 65,536 on each tested element, with only the other elements above it
+     - every result field and its cycle, the preamble first path fixed at the SFD match, first path on tap 0 and tap 255, the edge-tap rule at its limit on tap 0 and at its clamp on both edge taps, both edge taps with an ``EDGE_CURV`` of 189, a weak path ahead of the peak, noise only, the STS power per pulse against the preamble's on both sides of ``CONS_PRE`` and within 0.1 octave of it, with both combining modes, random preamble codes, a pass count restarted by an SFD timeout, and the coherence test decided both ways by one step of ``LG`` from its limit, with the other energies on the opposite side, and the blanking test at its limit for ``S * Np`` from 64 to 65,536 on every pulse phase, with the first-path elements and with only a phase away from them above it
    * - Register header
      - part of ``make test-top``
      - ``sw/cuwb_regs.h`` against the register map and against values read back through APB
@@ -403,7 +403,7 @@ run through the same testbench.
      - ``los_l31_d4_win_first``, ``los_l31_d4_win_last``, ``los_l31_d4_roll05_win_first``, ``los_l31_d4_roll05_win_last``
      - model, truth
    * - Consistency flag, ``CONS_TAPS``, ``CONS_POW``, ``CONS_PRE``
-     - ``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``, ``los_l31_d3_sts_nokey``, the ``los_l127_d4_spoof_boost_*`` cases, the ``los_l31_d3_spoof_sts_only_sat*`` cases (early energy in the STS only that saturates under the held gain, with ``BLANK_HOLD`` 4, 0 and 7), ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases, ``los_l31_d4_sts_absent`` (no STS pulse, so no first path)
+     - ``mp_l31_d4_early_energy``, ``los_l31_d3_spoof_early_p6``, ``los_l31_d3_sts_nokey``, the ``los_l127_d4_spoof_boost_*`` cases, the ``los_l31_d3_spoof_sts_only_sat*`` cases (early energy in the STS only that saturates under the held gain, with ``BLANK_HOLD`` 4, 0 and 7, and in ``_edge`` one pulse period ahead of a true path of 90 LSB, where blanking lowers the peak and the search starts on the unblanked leading edge of that path), ``mp_l127_d4_cw20_nbi_off``, the ``pre_none`` cases, ``los_l31_d4_sts_absent`` (no STS pulse, so no first path)
      - model, ``expect_no_fp``, ``expect_inconsistent``
    * - Timestamp with the aligner fraction, quality figure
      - every case, both ``ts_frac`` cases

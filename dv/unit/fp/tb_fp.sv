@@ -1053,8 +1053,8 @@ module tb_fp;
   // above it they take any count. In BLANK_AWAY, Bf goes on a phase away from
   // j - 1, j and j + 1, at one above the limit or anywhere above it, while
   // those three stay at most at the limit, so that only that phase sets the
-  // flag, which the old test of the three first-path elements missed. The
-  // offset then lies in 2 to 14, and a given phase is used when it is away.
+  // flag. The offset then lies in 2 to 14, and a given phase is used when it
+  // is away.
   function automatic void draw_blank(fp_schedule plan, fp_config cfg, int mode, int side, int phase = -1);
     rng draw = env.blanks;
     int j = plan.fp_index < 0 ? 0 : plan.fp_index;
