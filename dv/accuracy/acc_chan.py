@@ -54,7 +54,30 @@ EARLY_ADVANCE_NS = (10.0, 25.0)
 EARLY_ABOVE_DB = (-6.0, 20.0)
 
 # the same early path, silent through the preamble and SFD
-STS_ONLY_KINDS = ("stsonly", "stsonly_hi")
+STS_ONLY_KINDS = ("stsonly", "stsonly_hi", "stsonly_pulse")
+
+# STS-only energy one pulse period ahead of a single true path, which clips in
+# step with its pulses and blanks the CIR peak but not its leading edge
+PULSE_PERIOD_KIND = "stsonly_pulse"
+PULSE_PERIOD_CASE = {
+    "code_len": 31,
+    "spread": 3,
+    "code_file": "pre_code_l31_i1.txt",
+    "psr": 64,
+    "sfd_len": 8,
+    "sfd_table": "---+--+-",
+    "sfd_thr": 0x80,
+    "sfd_timeout": 256,
+    "seg_count": 1,
+    "seg_len": 16,
+    "gap": 0,
+    "sts_offset": 0,
+    "channel": "los",
+}
+PULSE_PERIOD_ADVANCE = (15.8, 16.2)
+PULSE_PERIOD_ABOVE_DB = (0.0, 5.0)
+PULSE_PERIOD_PEAK_LSB = (60.0, 96.0)
+PULSE_PERIOD_WIN_PRE = (16, 48)
 
 # Boosted STS behind a weak preamble copy. The STS pulses are sqrt(Np) times
 # the copy, so the residue of a tap matches what the copy predicts at WIN_PRE.
@@ -71,7 +94,8 @@ BOOST4_SNR_STEP_DB = 10 * math.log10(BOOST4_SEG_COUNT)
 # The same attacks at high SNR, with the ADC levels drawn per packet in LSB
 # in place of the first-path SNR. The gain of every attack is held at its
 # preamble setting, so that energy which begins with the STS clips.
-HIGH_SNR_KINDS = {"stsonly_hi": "stsonly", "boost_hi": "boost", "boost4_hi": "boost4"}
+HIGH_SNR_KINDS = {"stsonly_hi": "stsonly", "boost_hi": "boost", "boost4_hi": "boost4",
+                  PULSE_PERIOD_KIND: PULSE_PERIOD_KIND}
 PULSE_PEAK_LSB = (30.0, 96.0)
 NOISE_LSB = (0.3, 1.5)
 
@@ -120,10 +144,15 @@ def packet_case(kind, seed, ppm=0.0, index=0, ppm_max=0.0):
         case.update(seg_count=BOOST4_SEG_COUNT, gap=BOOST4_GAP)
     if kind == "nokey":
         case["sts_nokey"] = 1
+    if kind == PULSE_PERIOD_KIND:
+        case.update(PULSE_PERIOD_CASE)
     if kind in HIGH_SNR_KINDS:
         levels = np.random.default_rng([seed, 0x4B])
-        case.update(pulse_peak_lsb=round(float(levels.uniform(*PULSE_PEAK_LSB)), 3),
+        peak = PULSE_PERIOD_PEAK_LSB if kind == PULSE_PERIOD_KIND else PULSE_PEAK_LSB
+        case.update(pulse_peak_lsb=round(float(levels.uniform(*peak)), 3),
                     noise_lsb=round(float(levels.uniform(*NOISE_LSB)), 4))
+        if kind == PULSE_PERIOD_KIND:
+            case["win_pre"] = int(levels.integers(PULSE_PERIOD_WIN_PRE[0], PULSE_PERIOD_WIN_PRE[1] + 1))
     draw = np.random.default_rng([seed, 0x3C])
     if kind == "cw":
         case.update(cw_sig_db=CW_SIG_DB, cw_freq_mhz=round(float(draw.uniform(-CW_FREQ_MHZ_MAX, CW_FREQ_MHZ_MAX)), 3))
@@ -256,6 +285,13 @@ def make_attack(case, kind="early"):
     if kind in BOOST_KINDS:
         del attack["above_db"]
         attack.update(below_fp_db=BOOST_BELOW_FP_DB, sts_ratio=math.sqrt(pulses))
+
+    # a single true path, so the level above the strongest path is the level above the true one
+    if kind == PULSE_PERIOD_KIND:
+        rng = np.random.default_rng([case["seed"], 0xEA42])
+        attack.update(advance_ns=float(rng.uniform(*PULSE_PERIOD_ADVANCE)) * SAMPLE_NS,
+                      above_db=float(rng.uniform(*PULSE_PERIOD_ABOVE_DB)), phase=float(rng.uniform()),
+                      polarity=rng.choice([-1.0, 1.0], size=pulses))
     if kind in STS_ONLY_KINDS:
         attack["sts_only"] = True
     return attack

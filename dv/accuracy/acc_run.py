@@ -25,15 +25,16 @@ NOKEY_TARGET = 0.99
 BOOST_TARGET = 0.99
 LATENCY_MAX = 1024
 CIR_SIGMAS = 6.0
+BLANK_SHARE = 64
 
 SEED_BASE = {"ranging": 100000, "noise": 200000, "early": 300000, "latency": 400000, "cw": 500000, "sat": 600000,
              "nokey": 700000, "boost": 800000, "boost4": 820000, "stsonly": 840000, "stsonly_hi": 850000,
-             "boost_hi": 860000, "boost4_hi": 880000}
+             "boost_hi": 860000, "stsonly_pulse": 870000, "boost4_hi": 880000}
 FULL_COUNTS = {"ranging": 2000, "noise": 1000, "early": 1000, "latency": len(acc_chan.LATENCY), "cw": 2000,
                "sat": 2000, "nokey": 1000, "boost": 1000, "boost4": 1000, "stsonly": 1000, "stsonly_hi": 1000,
-               "boost_hi": 1000, "boost4_hi": 1000}
+               "boost_hi": 1000, "boost4_hi": 1000, "stsonly_pulse": 1000}
 CI_COUNTS = {"ranging": 8, "noise": 24, "early": 4, "latency": 1, "cw": 0, "sat": 0, "nokey": 4, "boost": 0,
-             "boost4": 0, "stsonly": 0, "stsonly_hi": 0, "boost_hi": 0, "boost4_hi": 0}
+             "boost4": 0, "stsonly": 0, "stsonly_hi": 0, "boost_hi": 0, "boost4_hi": 0, "stsonly_pulse": 0}
 RANGED = ("ranging",) + acc_chan.HOSTILE_KINDS
 ATTACKS = ("early", "nokey") + acc_chan.BOOST_KINDS + acc_chan.STS_ONLY_KINDS
 
@@ -41,8 +42,10 @@ ATTACKS = ("early", "nokey") + acc_chan.BOOST_KINDS + acc_chan.STS_ONLY_KINDS
 # how far the share of consistent early first paths may rise with it.
 PAIRED = acc_chan.STS_ONLY_KINDS + acc_chan.BOOST_KINDS
 SHORTENED_RISE_MAX = 0.01
+FLAG_SHARE_ONLY = ("stsonly_pulse",)
 ATTACK_NAMES = {"early": "early energy", "stsonly": "early energy in the STS only",
-                "stsonly_hi": "early energy in the STS only, high SNR", "boost": "boosted STS",
+                "stsonly_hi": "early energy in the STS only, high SNR",
+                "stsonly_pulse": "early energy in the STS only, one pulse period ahead", "boost": "boosted STS",
                 "boost4": "boosted STS, four segments", "boost_hi": "boosted STS, high SNR",
                 "boost4_hi": "boosted STS, four segments, high SNR"}
 
@@ -138,9 +141,16 @@ def parse_model(text):
             out["levels"] = [int(m.group(1)), int(m.group(2))]
             out["short_only"] = m.group(3) == "1" and m.group(4) == "0"
             out["other_conditions"] = m.group(3) == "1" or m.group(4) == "1"
-        m = re.search(r"fp_index \d+ pos (-?\d+)", line)
+        m = re.search(r"fp_index (\d+) pos (-?\d+)", line)
         if m:
-            out["fp_pos"] = int(m.group(1))
+            out["fp_index"] = int(m.group(1))
+            out["fp_pos"] = int(m.group(2))
+        m = re.match(r"blanked samples .*, blanked (\d)$", line)
+        if m:
+            out["blanked"] = m.group(1) == "1"
+        m = re.match(r"blanked samples((?: \d+){16})$", line)
+        if m:
+            out["blank_counts"] = [int(v) for v in m.group(1).split()]
         m = re.search(r"first-path tap \d+, incoherent (\d)", line)
         if m:
             out["incoherent"] = m.group(1) == "1"
@@ -244,16 +254,30 @@ def run_engines(job, case, case_path, stim, log_path, extra=()):
         return model, parse_sim(log.read())
 
 
+# flag set by the blanking test alone, and whether only phases away from taps j-1, j and j+1 were over its limit
+def blanking_fields(model, case):
+    counts = model.get("blank_counts")
+    if counts is None or "blanked" not in model or "levels" not in model:
+        return {}
+    pulses = chan.sts_pulse_count(case)
+    over = [phase for phase, count in enumerate(counts) if BLANK_SHARE * count > pulses]
+    alone = model["blanked"] and not model["other_conditions"] and not model.get("incoherent")
+    near = {(model.get("fp_index", 0) + step) % len(counts) for step in (-1, 0, 1)}
+    return {"blanking_only": alone, "blanked_phases": over, "fp_index": model.get("fp_index"),
+            "blanking_off_fp": alone and bool(over) and not near & set(over)}
+
+
 # the same channel, noise and key without the early energy
 def run_clean(job, case, folder):
     stim = os.path.join(folder, "stim_clean")
     case_path = os.path.join(folder, "case_clean.txt")
     result, final_case, info = acc_chan.generate(case, job["kind"], stim, early=False)
     acc_chan.write_case(final_case, case_path)
-    _, sim = run_engines(job, case, case_path, stim, os.path.join(folder, "sim_clean.log"))
+    model, sim = run_engines(job, case, case_path, stim, os.path.join(folder, "sim_clean.log"))
     shutil.rmtree(stim, ignore_errors=True)
     record = first_path(sim, result["truth"])
     record = {key: record[key] for key in ("valid", "no_fp", "inconsistent", "error_ns")}
+    record.update(blanking_fields(model, final_case))
     record.update(sat_chips=info["sat_chips"], mismatch=sim["mismatch"][:10], tb_result=sim["result"])
     return record
 
@@ -305,6 +329,7 @@ def run_packet(job):
         record["levels"] = model.get("levels")
         record["short_only"] = model.get("short_only")
         record["coherence_only"] = bool(model.get("incoherent")) and model.get("other_conditions") is False
+        record.update(blanking_fields(model, final_case))
         record["fp_pos"] = model.get("fp_pos")
         record["peak_index"] = model.get("peak_index")
         symbol = 2 * case["code_len"] * case["spread"]
@@ -367,7 +392,12 @@ def target_check(records, kind, target, lines):
     lost = sum(not r.get("valid") for r in group)
 
     # a count short of the full one is no verdict on the target
-    if len(group) < FULL_COUNTS[kind]:
+    if target is None:
+        partial = f", partial count of {FULL_COUNTS[kind]}" if len(group) < FULL_COUNTS[kind] else ""
+        lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%) with INCONSISTENT or NO_FP "
+                     f"[{scope(group)}]{partial}, reported without a target")
+        ok = None
+    elif len(group) < FULL_COUNTS[kind]:
         lines.append(f"{kind}: {hits} of {len(group)} ({100 * fraction:.2f}%) [{scope(group)}], partial count of "
                      f"{FULL_COUNTS[kind]}, target at least {100 * target:.0f}% not judged: FAIL")
         ok = False
@@ -423,6 +453,13 @@ def shortening_check(records, kind, lines):
     lines.append(f"  without the early energy {sum(bool(r['inconsistent']) for r in paired)} raised INCONSISTENT, "
                  f"{sum(bool(r['inconsistent'] and r['no_fp']) for r in paired)} of them with NO_FP, {sum(not r['valid'] for r in paired)} "
                  f"ended without a result and {sum(r['sat_chips'] > 0 for r in paired)} have saturated chips")
+    alone = [r for r in group if r.get("valid") and r.get("blanking_only")]
+    apart = sum(bool(r.get("blanking_off_fp")) for r in alone)
+    alone_clean = [r for r in paired if r.get("valid") and r.get("blanking_only")]
+    apart_clean = sum(bool(r.get("blanking_off_fp")) for r in alone_clean)
+    lines.append(f"  {len(alone)} of the {len(group)} raised INCONSISTENT through the blanking test alone, in the model, "
+                 f"{apart} of them with only pulse phases other than those of taps j-1, j and j+1 over the limit, "
+                 f"and {len(alone_clean)} and {apart_clean} without the early energy")
     if unpaired:
         lines.append(f"  {unpaired} of the {len(group)} have no run without the early energy")
     return ok
@@ -442,9 +479,12 @@ def miss_classes(records, lines, kind="ranging"):
                  f"{early} early by more than 1 ns, {near} within 1 ns")
 
 
+# a population without a flag target lists its shortened packets instead of its misses
 def print_misses(records, lines):
     for r in sorted(records, key=lambda r: (r["kind"], r["seed"])):
-        if judge(r):
+        unflagged = r["kind"] in FLAG_SHARE_ONLY
+        listed = shortened(r) or "error" in r if unflagged else not judge(r)
+        if not listed:
             continue
         measured = "none" if r.get("measured") is None else f"{r['measured']:.3f}"
         error = "none" if r.get("error_ns") is None else f"{r['error_ns']:.3f} ns"
@@ -452,7 +492,8 @@ def print_misses(records, lines):
                                     f"inconsistent {int(r.get('inconsistent', 0))} latency {r.get('latency')}")
         if "fp_taps_db" in r:
             detail += ", taps at the true first path over the threshold " + " ".join(f"{v:+.1f}" for v in r["fp_taps_db"]) + " dB"
-        lines.append(f"miss {r['kind']} case {r['name']} seed {r['seed']} {r['ppm']:+.2f} ppm "
+        lines.append(f"{'shortened' if unflagged and 'error' not in r else 'miss'} {r['kind']} case {r['name']} "
+                     f"seed {r['seed']} {r['ppm']:+.2f} ppm "
                      f"{r.get('engine', 'rtl')} truth {r.get('truth', 0):.3f} "
                      f"measured {measured} error {error} ({detail})")
 
@@ -758,6 +799,7 @@ def summarise(records, args):
             target_check(records, "stsonly_hi", EARLY_TARGET, lines),
             target_check(records, "boost_hi", BOOST_TARGET, lines),
             target_check(records, "boost4_hi", BOOST_TARGET, lines),
+            *[target_check(records, kind, None, lines) for kind in FLAG_SHARE_ONLY],
             *[shortening_check(records, kind, lines) for kind in PAIRED],
             latency_check(records, lines),
             cir_property(records, lines),
