@@ -145,7 +145,7 @@ def parse_model(text):
         if m:
             out["fp_index"] = int(m.group(1))
             out["fp_pos"] = int(m.group(2))
-        m = re.match(r"blanked samples .*, blanked (\d)$", line)
+        m = re.match(r"blanked samples\b.*, blanked (\d)$", line)
         if m:
             out["blanked"] = m.group(1) == "1"
         m = re.match(r"blanked samples((?: \d+){16})$", line)
@@ -460,6 +460,9 @@ def shortening_check(records, kind, lines):
     lines.append(f"  {len(alone)} of the {len(group)} raised INCONSISTENT through the blanking test alone, in the model, "
                  f"{apart} of them with only pulse phases other than those of taps j-1, j and j+1 over the limit, "
                  f"and {len(alone_clean)} and {apart_clean} without the early energy")
+    untraced = sum("blanking_only" not in r for r in group + paired if r.get("valid"))
+    if untraced:
+        lines.append(f"  {untraced} runs with a result have no blanking trace from the model and are not counted there")
     if unpaired:
         lines.append(f"  {unpaired} of the {len(group)} have no run without the early energy")
     return ok
