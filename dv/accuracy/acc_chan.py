@@ -74,7 +74,7 @@ PULSE_PERIOD_CASE = {
     "sts_offset": 0,
     "channel": "los",
 }
-PULSE_PERIOD_ADVANCE = (15.8, 16.2)
+PULSE_PERIOD_ADVANCE_SAMPLES = (15.8, 16.2)
 PULSE_PERIOD_ABOVE_DB = (0.0, 5.0)
 PULSE_PERIOD_PEAK_LSB = (60.0, 96.0)
 PULSE_PERIOD_WIN_PRE = (16, 48)
@@ -289,7 +289,7 @@ def make_attack(case, kind="early"):
     # a single true path, so the level above the strongest path is the level above the true one
     if kind == PULSE_PERIOD_KIND:
         rng = np.random.default_rng([case["seed"], 0xEA42])
-        attack.update(advance_ns=float(rng.uniform(*PULSE_PERIOD_ADVANCE)) * SAMPLE_NS,
+        attack.update(advance_ns=float(rng.uniform(*PULSE_PERIOD_ADVANCE_SAMPLES)) * SAMPLE_NS,
                       above_db=float(rng.uniform(*PULSE_PERIOD_ABOVE_DB)), phase=float(rng.uniform()),
                       polarity=rng.choice([-1.0, 1.0], size=pulses))
     if kind in STS_ONLY_KINDS:
