@@ -10,9 +10,11 @@ path, rows 35 to 40 against the SFD matcher and rows 41 to 52 against
 the SFD decision on the preamble reference with its preamble-loss exit, and
 rows 53 to 55 against the consistency test of the STS power per pulse
 against the preamble, rows 56 to 61 against the coherence test of the first path against the
-pulse energy, and the rows from 62 on against the blanking test of the first
-path. Every case below held. The fix column
-gives the change the design carries, or the reason why there is none, and
+pulse energy, rows 62 to 67 against the blanking test of the first path
+and the rows from 68 on against that test taken over every pulse phase.
+Every case below held. The fix column
+gives the change the design carries, or the reason why there is none, or
+says that the change is still open, and
 the last column names the test or run that covers it or says that none does.
 
 .. list-table::
@@ -359,3 +361,43 @@ the last column names the test or run that covers it or says that none does.
      - low
      - The figure is gone with the rule it belonged to. The chapter gives the bound of the coherent remainder instead.
      - Text only
+   * - 68
+     - Early energy present only during the STS, one pulse period (15.8 to 16.2 samples) ahead of a line-of-sight path and 0 to 5 dB above it, clips only in the pulses in which its polarity agrees with the key's pulse before, so blanking takes about half the pulses at phases 4 to 13. The peak loses 10 to 12 dB, the peak term of the threshold falls with it, and the run starts on the leading edge of the true path, whose phases hold no blanked sample. The test of rows 62 to 64 read only the phases of ``j - 1``, ``j`` and ``j + 1`` and left first paths 2.3 to 2.9 ns early with both flags clear.
+     - high
+     - ``Bf`` is the largest of the 16 elements of ``i_sts_blank``. ``cuwb_fp_blank`` compares every element with ``floor(S * Np / 64)`` and takes the OR of the 16 results in a stage of its own. The stages run free and are read in ``ST_FINISH``, more than 300 cycles after the counts are final. The ports ``i_valid`` and ``i_tap`` and their select are gone, and ``COH_SEL_W`` still serves the coherence test.
+     - The review's run of 4,000 packets of this population on the fixed-point model (seeds 900,000 to 903,999, peak 60 to 96 LSB, noise 0.3 to 1.5 LSB, ``WIN_PRE`` 16 to 48, the gain set on the true path, each packet paired with the same channel without the energy, both rules decided from the same trace): 62 packets (1.55%) more than 0.3 ns early with both flags clear under the old test, none under the new one, none on the same channels. Seed 900,598 (``WIN_PRE`` 21, peak 83.3 LSB, 3.5 dB above, ``B[4]`` to ``B[13]`` 494): ``RES_FLAGS`` 0x101 and tap 18.36 on the model of 9514729, 0x105 on the RTL testbench of this revision, which passes its 9,427 checks against the model. ``make lint`` and ``make elab`` clean, ``make test-top`` 156 passed with the 3 listed known issues, ``make test-xinit`` 15 passed. A synthesis of ``cuwb_fp_blank`` alone (Yosys, ASAP7 RVT SS, 2,003 ps) gives 229 ps for the OR stage, and the compare stage is unchanged. The layout of ``cuwb_fp`` is to be run
+   * - 69
+     - ``make test-unit-fp`` fails with this revision and the model of the same rule (2,194,984 passed, 154 failed), because the testbench checks ``Bf`` against its own function of ``j - 1`` to ``j + 1`` and its ``BLANK_OTHERS`` draws expect counts above the limit away from the first path not to flag. Without that model the branch compares the RTL with a model of the old test. No test of the project's testbench yet fails before this change and passes after it, and no directed case holds the packet of row 68.
+     - high
+     - Open. The testbench function and the ``BLANK_OTHERS`` goal are to follow the rule over every phase, which then fails before the change. A directed case with the packet of row 68 (or the review's seed 900,598 case) is to be added with ``expect_inconsistent 1``, and the population of row 68 to the paired accuracy runs.
+     - ``make test-unit-fp`` on this revision with the model of branch h-model (run by the review). The directed case and the accuracy population: to be run
+   * - 70
+     - Documents outside the two changed paragraphs still describe the test of the first-path taps: the README feature list and its known issues on the 1/64 of the first-path taps and on the high-SNR flags "with an earlier form of the blanking test", the known issues chapter on the same two points, the architecture bullet on blanking ("a first path whose taps lost more than 1/64"), the unit row of the verification plan ("on each tested element, with only the other elements above it") and the tests named in rows 63 and 64. The STS-only figures of the README and the accuracy runs (145 and 544 of 1,000) are those of the old test. Row m34 of ``dv/mutants.csv`` names line 33 of ``cuwb_fp_blank.sv``, now line 30, which the mutant script finds by its text.
+     - medium
+     - Open. The review's figures for the new test on the seeds of the accuracy runs: early energy in the STS only 157 of 1,000 flagged, 617 at high SNR, boosted STS at high SNR 999 and 996; consistent early first paths unchanged (18 against 18 at 15 dB, none at high SNR).
+     - Review runs of ``acc_chan.packet_case`` and ``acc_chan.generate`` with the model for ``stsonly``, ``stsonly_hi``, ``boost_hi`` and ``boost4_hi`` (1,000 packets each, paired), which give the README figures of the old test (145, 544, 997, 996) from the same traces. ``make accuracy ACC_ENGINE=model`` for these kinds on this revision: to be run
+   * - 71
+     - ``B[r]`` counts the samples of taps 0 to 15. Tap ``k`` from 16 on takes the same phase ``floor(k/16)`` pulses later, so its blanked pulses differ from ``B[k mod 16]`` by up to ``floor(k/16)`` per segment, and the samples after the window of a segment's last pulse are counted by no element. The chapter says that at a phase that passes the first-path taps, the peak and the noise taps move by no more than ``(128 + a) / (BLANK_SHARE * a)`` of the path. The noise region and a late peak can lose up to 15 more pulses per segment, 31 of 1,024 against the 16 of the limit at the shortest STS.
+     - low
+     - Open in the text. The chapter is to state the bound at tap ``k`` as a share of at most ``1/64 + floor(k/16)/Np``, as it states the shift of ``E`` for the coherence test. The rule needs no change, because the share stays below 1/32 of the pulses at the shortest STS and falls with longer segments.
+     - The review's run: a line-of-sight packet with its path at tap 200 and ``sat`` set on the 240 samples after the last STS window keeps ``B`` at 0 (1 at phase 15 from the first marked pair) and ``RES_FLAGS`` 0x101, while taps 199 to 201 lose 1.2% of their amplitude (12 pulses)
+   * - 72
+     - Blanking that stays at or under ``S * Np / 64`` at every phase, or that four segments concentrate in one segment (up to 1/16 of its pulses), passes. The remainder lowers the peak term by up to about 0.75 dB at 30 LSB and 0.32 dB at 96 LSB, and with four segments turns the phase of the blanked segment, which scales all its taps alike and stays far from the reliability limit of 0.5. The count at the phase of a clipped sample equals the clipped pulses, so the rule does not depend on ``BLANK_HOLD`` from 0 to 7.
+     - low
+     - None. The bound holds: a lowered threshold can start a run only on a component within that margin, and the local-maximum step takes it to the top of the path's edge.
+     - Review runs with the sum of the two pulse peaks at 100 to 160 LSB, so that few pulses clip: one pulse period ahead (3,000 packets, seeds 910,000 on), 1 to 40 samples ahead (3,000, seeds 930,000 on), four segments (1,000, seeds 920,000 on). Over these and the runs of rows 68 and 70, 120 high-SNR packets had ``0 < Bf <= S * Np / 64``; the 104 with both flags clear lay within 0.11 ns of the same channel. At 15 dB, of 95 such packets with both flags clear, one lay more than 0.3 ns early where its channel without the energy did not (0.34 against 0.28 ns). Four segments: 5 early first paths with both flags clear under the old test, none under the new one
+   * - 73
+     - A genuine path that clips in more than 1/64 of its pulses at any phase is now flagged, also where only a later multipath tap clips. Bursts not locked to the pulses add up over all phases.
+     - low
+     - None. The added flags are few. The known issues are to carry the figures.
+     - Review runs, paired as in row 70: the genuine channels of ``stsonly_hi``, ``boost_hi`` and ``boost4_hi`` flagged 150, 145 and 121 of 1,000 against 148, 145 and 119 under the old test, every added packet within 0.3 ns. Use case 3 (``sat``, seeds 600,000 to 600,999): largest ``Bf`` 6, flags and the 990 packets within 0.3 ns unchanged. Line-of-sight packets with three 64-sample bursts (300): largest ``Bf`` 15, none flagged; with four (300): 292 flagged against 286, and the 8 unflagged each had two bursts that overlapped
+   * - 74
+     - The changed ``RES_FLAGS.INCONSISTENT`` paragraph of the interface gives the reason of the rule ("because the taps that set the threshold can lie at any phase"), which belongs to the first-path chapter, and states the limit at any phase twice. It says that early energy present only during the STS is flagged where it becomes the first path, while the coherence test passes a residue with ``erfc(2)`` per tested tap, as the chapter says.
+     - low
+     - Open. The paragraph is to state the condition once without its reason and to say that such a first path is flagged except with the probability of the coherence test.
+     - The review's run of row 72 at 1 to 40 samples ahead: 6 of 3,000 packets with no blanked sample reported the residue of the energy 2.1 to 8.0 ns early with both flags clear (ratio of tap power to ``Ef`` 8.7 and 9.0 in the two traced), none on the same channels
+   * - 75
+     - The Consistency section states why the peak and the noise region count twice, in the definition of ``Bf`` and again in "Why the blanking test holds". That paragraph says that the leading edge "passes every other test", where it can pass them. The Scope says that the first path and the threshold move by at most the bound above, which bounds tap amplitudes, not the position. The burst paragraph says that a fourth 64-sample burst sets the flag, which does not hold where bursts overlap.
+     - low
+     - Open. The definition is to keep the rule alone, the reasoning to stay in "Why the blanking test holds", the Scope to give the bound of the taps and the measured shift, and the burst sentence to say "a fourth that does not overlap the others".
+     - Text, and the burst run of row 73 (8 of 300 packets with four bursts unflagged, largest ``Bf`` 15 and 16)
