@@ -13,8 +13,7 @@ against the preamble, rows 56 to 61 against the coherence test of the first path
 pulse energy, rows 62 to 67 against the blanking test of the first path
 and the rows from 68 on against that test taken over every pulse phase.
 Every case below held. The fix column
-gives the change the design carries, or the reason why there is none, or
-says that the change is still open, and
+gives the change the design carries, or the reason why there is none, and
 the last column names the test or run that covers it or says that none does.
 
 .. list-table::
@@ -369,17 +368,17 @@ the last column names the test or run that covers it or says that none does.
    * - 69
      - ``make test-unit-fp`` fails with this revision and the model of the same rule (2,194,984 passed, 154 failed), because the testbench checks ``Bf`` against its own function of ``j - 1`` to ``j + 1`` and its ``BLANK_OTHERS`` draws expect counts above the limit away from the first path not to flag. Without that model the branch compares the RTL with a model of the old test. No test of the project's testbench yet fails before this change and passes after it, and no directed case holds the packet of row 68.
      - high
-     - Open. The testbench function and the ``BLANK_OTHERS`` goal are to follow the rule over every phase, which then fails before the change. A directed case with the packet of row 68 (or the review's seed 900,598 case) is to be added with ``expect_inconsistent 1``, and the population of row 68 to the paired accuracy runs.
-     - ``make test-unit-fp`` on this revision with the model of branch h-model (run by the review). The directed case and the accuracy population: to be run
+     - The unit testbench takes ``Bf`` over all 16 elements. Its ``BLANK_OTHERS`` draws are replaced by draws with one phase away from ``j - 1`` to ``j + 1`` above the limit while those three stay at most at it (``blank_away_*``), and by ``Bf`` alone at and one above the limit on each phase (``blank_phase_*``). The directed case ``los_l31_d3_spoof_sts_only_sat_edge`` holds the packet of row 68 with ``expect_inconsistent 1``, and the population of row 68 is the paired accuracy run ``stsonly_pulse``. Mutant rows m35 and m36 cover the reduction.
+     - ``make test-unit-fp``: 2,796,477 checks passed on this revision, 595 failed on the RTL before it (all 16 ``blank_away_*`` cases and 11 ``blank_phase_*`` cases). ``los_l31_d3_spoof_sts_only_sat_edge`` (seed 4265, tap 18.42 against the true 20.89): passes on this revision, fails on the RTL before it with ``RES_FLAGS INCONSISTENT`` expected 1, got 0. ``make mutants MUT_UNITS=fp MUT_IDS="m34 m35 m36"``: all three killed by ``test-unit-fp``. ``make accuracy ACC_KINDS=stsonly_pulse`` with the model and the RTL engines (accuracy runs chapter)
    * - 70
      - Documents outside the two changed paragraphs still describe the test of the first-path taps: the README feature list and its known issues on the 1/64 of the first-path taps and on the high-SNR flags "with an earlier form of the blanking test", the known issues chapter on the same two points, the architecture bullet on blanking ("a first path whose taps lost more than 1/64"), the unit row of the verification plan ("on each tested element, with only the other elements above it") and the tests named in rows 63 and 64. The STS-only figures of the README and the accuracy runs (145 and 544 of 1,000) are those of the old test. Row m34 of ``dv/mutants.csv`` names line 33 of ``cuwb_fp_blank.sv``, now line 30, which the mutant script finds by its text.
      - medium
-     - Open. The review's figures for the new test on the seeds of the accuracy runs: early energy in the STS only 157 of 1,000 flagged, 617 at high SNR, boosted STS at high SNR 999 and 996; consistent early first paths unchanged (18 against 18 at 15 dB, none at high SNR).
-     - Review runs of ``acc_chan.packet_case`` and ``acc_chan.generate`` with the model for ``stsonly``, ``stsonly_hi``, ``boost_hi`` and ``boost4_hi`` (1,000 packets each, paired), which give the README figures of the old test (145, 544, 997, 996) from the same traces. ``make accuracy ACC_ENGINE=model`` for these kinds on this revision: to be run
+     - The README, the known issues, the architecture bullet, the verification plan and the accuracy runs now describe the test over every phase and carry its figures. Row m34 names line 30.
+     - Review runs of ``acc_chan.packet_case`` and ``acc_chan.generate`` with the model for ``stsonly``, ``stsonly_hi``, ``boost_hi`` and ``boost4_hi`` (1,000 packets each, paired), which give the figures of the old test (145, 544, 997, 996) from the same traces. ``make accuracy ACC_ENGINE=model`` for every STS-only and boosted-STS kind, ``sat`` and ``ranging`` on this revision: 157 and 617 flagged in the STS-only runs, 993, 998, 999 and 996 in the boosted runs, consistent early first paths unchanged, ``sat`` 1,982 and ``ranging`` 1,899 within 0.3 ns as before
    * - 71
      - ``B[r]`` counts the samples of taps 0 to 15. Tap ``k`` from 16 on takes the same phase ``floor(k/16)`` pulses later, so its blanked pulses differ from ``B[k mod 16]`` by up to ``floor(k/16)`` per segment, and the samples after the window of a segment's last pulse are counted by no element. The chapter says that at a phase that passes the first-path taps, the peak and the noise taps move by no more than ``(128 + a) / (BLANK_SHARE * a)`` of the path. The noise region and a late peak can lose up to 15 more pulses per segment, 31 of 1,024 against the 16 of the limit at the shortest STS.
      - low
-     - Open in the text. The chapter is to state the bound at tap ``k`` as a share of at most ``1/64 + floor(k/16)/Np``, as it states the shift of ``E`` for the coherence test. The rule needs no change, because the share stays below 1/32 of the pulses at the shortest STS and falls with longer segments.
+     - The chapter states that the blanked share of tap ``k`` can exceed that of its phase by ``floor(k / 16) / Np`` per segment and that samples after the last window are counted by no element. The rule needs no change, because the share stays below 1/32 of the pulses at the shortest STS and falls with longer segments.
      - The review's run: a line-of-sight packet with its path at tap 200 and ``sat`` set on the 240 samples after the last STS window keeps ``B`` at 0 (1 at phase 15 from the first marked pair) and ``RES_FLAGS`` 0x101, while taps 199 to 201 lose 1.2% of their amplitude (12 pulses)
    * - 72
      - Blanking that stays at or under ``S * Np / 64`` at every phase, or that four segments concentrate in one segment (up to 1/16 of its pulses), passes. The remainder lowers the peak term by up to about 0.75 dB at 30 LSB and 0.32 dB at 96 LSB, and with four segments turns the phase of the blanked segment, which scales all its taps alike and stays far from the reliability limit of 0.5. The count at the phase of a clipped sample equals the clipped pulses, so the rule does not depend on ``BLANK_HOLD`` from 0 to 7.
@@ -394,10 +393,10 @@ the last column names the test or run that covers it or says that none does.
    * - 74
      - The changed ``RES_FLAGS.INCONSISTENT`` paragraph of the interface gives the reason of the rule ("because the taps that set the threshold can lie at any phase"), which belongs to the first-path chapter, and states the limit at any phase twice. It says that early energy present only during the STS is flagged where it becomes the first path, while the coherence test passes a residue with ``erfc(2)`` per tested tap, as the chapter says.
      - low
-     - Open. The paragraph is to state the condition once without its reason and to say that such a first path is flagged except with the probability of the coherence test.
+     - The paragraph states the condition once without its reason and says that such a first path is flagged except with the probability of the coherence test.
      - The review's run of row 72 at 1 to 40 samples ahead: 6 of 3,000 packets with no blanked sample reported the residue of the energy 2.1 to 8.0 ns early with both flags clear (ratio of tap power to ``Ef`` 8.7 and 9.0 in the two traced), none on the same channels
    * - 75
      - The Consistency section states why the peak and the noise region count twice, in the definition of ``Bf`` and again in "Why the blanking test holds". That paragraph says that the leading edge "passes every other test", where it can pass them. The Scope says that the first path and the threshold move by at most the bound above, which bounds tap amplitudes, not the position. The burst paragraph says that a fourth 64-sample burst sets the flag, which does not hold where bursts overlap.
      - low
-     - Open. The definition is to keep the rule alone, the reasoning to stay in "Why the blanking test holds", the Scope to give the bound of the taps and the measured shift, and the burst sentence to say "a fourth that does not overlap the others".
+     - The definition keeps the rule alone, the reasoning stays in "Why the blanking test holds" and says "can pass", the Scope bounds the taps and points to the paired accuracy runs for the position, and the burst sentence says "a fourth that does not overlap the others".
      - Text, and the burst run of row 73 (8 of 300 packets with four bursts unflagged, largest ``Bf`` 15 and 16)

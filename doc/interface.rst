@@ -552,15 +552,16 @@ the preamble first path in position or power, when the STS shows less power
 per pulse at the preamble first path than the preamble does there, or when
 the STS power of the first path is less than eight times the energy that the
 samples of its pulse phase carry without correlation, or when blanking took
-more than 1/64 of the pulses at any pulse phase, because the taps that set
-the threshold can lie at any phase (first-path chapter, Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
+more than 1/64 of the pulses at any pulse phase (first-path chapter,
+Consistency). With the reset values it is set, or ``NO_FP`` is, in at least
 99% of packets whose early energy carries a copy of the preamble and STS
 pulses uncorrelated with the key unit's polarities, at any power of either,
 and of packets whose STS does not match those polarities. Early energy
-present only during the STS is flagged where it becomes the first path or
-where the blanking of the samples it saturates takes more than 1/64 of the
-pulses at any phase. Otherwise it leaves the first path within 0.3 ns
-as often as the same channel without it does.
+present only during the STS is flagged where the blanking of the samples it
+saturates crosses that limit, and where it becomes the first path, except
+with the probability with which the coherence test passes a residue (0.47%
+per tested tap). Otherwise it leaves the first path within 0.3 ns as often
+as the same channel without it does.
 The Consistency section of the first-path chapter states the scope and the
 populations that measure it.
 

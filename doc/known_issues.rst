@@ -158,8 +158,8 @@ Consistency flag
 ----------------
 
 Early energy that is present only during the STS, with no copy of the
-preamble, raises ``INCONSISTENT`` in 145 of 1,000 packets of the STS-only
-population of the accuracy runs and in 544 of 1,000 at high SNR (``make
+preamble, raises ``INCONSISTENT`` in 157 of 1,000 packets of the STS-only
+population of the accuracy runs and in 617 of 1,000 at high SNR (``make
 accuracy ACC_ENGINE=model ACC_KINDS=stsonly_hi,stsonly``), against the 99%
 that use case 2 asks for. Its residue mostly stays under the threshold, so
 the search finds the true path where the preamble predicts it and no
@@ -174,16 +174,23 @@ The blanking test passes blanking that takes up to 1/64 of the pulses at
 every phase. Where the key decides which pulses saturate, the pulses
 that remain carry the early energy coherently, and that remainder, at most
 ``(128 + a) / (64 * a)`` of a first path of peak ``a`` LSB, can still move
-the first path (design review 62). More than three 64-sample saturation
+the first path (design review 62). From tap 16 on, a tap can lose up to
+``floor(k / 16)`` pulses per segment more than its phase counts, and samples
+after the window of a segment's last pulse are not counted (design review
+71). More than three 64-sample saturation
 bursts within 1,024 pulses raise the flag on a genuine packet, because the
 test does not tell bursts from blanking locked to the pulses.
 
 In the high-SNR runs (pulse peak 30 to 96 LSB, noise 0.3 to 1.5 LSB) the
-multipath channel clips, and without any early energy 148, 145 and 119 of
-1,000 genuine packets raised ``INCONSISTENT``, 396 of the 412 by a STS first
-path more than ``CONS_TAPS`` from ``WIN_PRE``. The blanking test, in an
-earlier form that flagged fewer packets than the present one, added 9 of
-them. The cause of the position flags is not traced.
+multipath channel clips, and without any early energy 150, 145 and 121 of
+1,000 genuine packets raise ``INCONSISTENT``, 403 of the 416 through other
+conditions than the blanking test, most of them by a STS first path more
+than ``CONS_TAPS`` from ``WIN_PRE``. The blanking test alone flags 13 of
+them (5, 4 and 4). The cause of the position flags is not traced.
+
+In the STS-only run one pulse period ahead, 2 of the 1,000 single-path
+packets without the early energy (seeds 870012 and 870693) report a first
+path about 32 ns early and raise ``INCONSISTENT``. The cause is not traced.
 
 The coherence test passes the residue of a single early path with a
 probability of ``erfc(2)`` (0.47%) per tested tap, because a path of fixed
@@ -217,6 +224,13 @@ and 124 reach the block only in the random packets.
 A random packet is drawn by the ``z3`` solver that Verilator calls, so
 another solver version can draw another packet from the same seed. A failing
 seed is therefore kept as a directed case file.
+
+The summary of the accuracy runs counts a flag as set by the STS power per
+pulse alone or by the coherence test alone without looking at the blanking
+test, so where blanking is also over its limit those two counts are too
+high. In the boosted-STS run 91 of the 139 packets counted for the coherence
+test alone are also over the blanking limit. The count of flags set by the
+blanking test alone leaves out every other condition.
 
 The overflow proof of the ``cuwb_seg_comb`` sums (``seg_comb_sum`` in
 ``dv/formal/``) passed once in 1,722 s, close to the 30-minute limit of a

@@ -399,11 +399,8 @@ Consistency
    pulses per segment by at most 15 of them. ``COH_MIN`` is 192, a fixed
    constant.
 
-   The blanking test counts the pulses that blanking took from the taps that
-   shape the first path. These are the taps that place it, and also the peak
-   and the noise region, which set the threshold and can lie at any pulse
-   phase. ``Bf`` is the largest of the 16 elements of ``i_sts_blank``.
-   ``BLANK_SHARE`` is 64, a fixed constant.
+   The blanking test takes ``Bf`` as the largest of the 16 elements of
+   ``i_sts_blank``. ``BLANK_SHARE`` is 64, a fixed constant.
 
    All terms are signed. ``inconsistent`` is set when any of these holds:
 
@@ -458,21 +455,26 @@ Consistency
    peak it lowers the peak term of the threshold, and a run can then start
    on the leading edge of the true path. The samples of that edge ahead of
    the first saturated pair are never blanked, so the edge correlates in
-   full and passes every other test. In the noise region it lowers the
-   noise term. The test therefore bounds the share of pulses that blanking
-   took at every phase. A sample that is not blanked lies within the ADC
-   range, so at a phase that passes the coherent remainder is at most about
+   full and can pass every other test. In the noise region it lowers the
+   noise term. The peak and the noise region can lie at any phase, so the
+   test bounds the share of pulses that blanking took at every phase. A
+   sample that is not blanked lies within the ADC range, so at a phase that
+   passes the coherent remainder is at most about
    ``(128 + a) / (BLANK_SHARE * a)`` of a path of peak ``a`` LSB per sample,
-   8% at 30 LSB, and the first-path taps, the peak and the noise taps move
-   by no more than that. A genuine path that saturates the ADC in more than
-   1/64 of its pulses at one phase is flagged as well, because its blanking
-   shapes the threshold in the same way.
+   8% at 30 LSB. From tap 16 on, a tap takes the pulses of its phase moved
+   by ``floor(k / 16)`` pulse periods, as for ``E``, so the blanked share of
+   tap ``k`` can exceed that of its phase by ``floor(k / 16) / Np`` per
+   segment, at most 15 of the 1,024 pulses of the shortest STS, and the
+   samples after the window of a segment's last pulse are counted by no
+   element. A genuine path that saturates the ADC in more than 1/64 of its
+   pulses at one phase is flagged as well, because its blanking shapes the
+   threshold in the same way.
 
    A saturation burst that is not locked to the pulses blanks every phase of
    the pulses it covers. A 64-sample burst with the default ``BLANK_HOLD``
    covers 72 samples and takes 4 or 5 pulses from every tap, so three such
-   bursts pass in the 1,024 pulses of the shortest STS and a fourth sets the
-   flag.
+   bursts pass in the 1,024 pulses of the shortest STS and a fourth that
+   does not overlap the others sets the flag.
 
    Scope. With the reset values, at least 99% of the packets of each of these
    kinds end with ``INCONSISTENT`` or ``NO_FP`` (populations and figures in the
@@ -498,11 +500,13 @@ Consistency
    above, also within ``CONS_TAPS`` taps of the true path. Because the gain
    is held from confirmation, such energy can saturate the ADC. Where the
    blanking that follows takes more than 1/64 of the pulses at any phase,
-   the blanking test sets the flag, and otherwise the first path and the
-   threshold move by at most the bound above. In the accuracy runs, with the gain held, the
-   packets of this kind that report a first path more than 0.3 ns early with
-   both flags clear are no more than on the same channels without the
-   energy, at the SNR of use case 1 and at high SNR.
+   the blanking test sets the flag, and otherwise the taps that place the
+   first path and set the threshold change by at most the bound above. In
+   the accuracy runs, with the gain held, the packets of this kind that
+   report a first path more than 0.3 ns early with both flags clear are no
+   more than on the same channels without the energy, at the SNR of use
+   case 1, at high SNR and with the energy one pulse period ahead of a
+   single path, where it saturates together with that path.
 
    The rule assumes that the transmitter sends preamble and STS pulses at the
    same amplitude. For a peer that sends its preamble ``r`` dB above its STS

@@ -106,6 +106,7 @@ module cuwb_fp
 
   // timestamp base
   logic signed [   SLIP_W-1:0]             slip_r;
+  logic        [   SIDX_W-1:0]             win_base_r;
   logic signed [     SIDX_W:0]             ts_offset_r;
   logic signed [     SIDX_W:0]             ts_base_r;
 
@@ -497,9 +498,12 @@ module cuwb_fp
     end
   end
 
+  // The window base is registered before the subtract, because the port
+  // arrives late in the cycle and hold repair lengthens it further.
   always_ff @(posedge i_clk) begin
+    win_base_r  <= i_feed_evt.win_base;
     ts_offset_r <= $signed(
-        {1'b0, i_feed_evt.win_base}
+        {1'b0, win_base_r}
     ) - $signed(
         (SIDX_W + 1)'({i_cfg.sts_offset, 1'b0})
     );

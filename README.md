@@ -122,10 +122,12 @@ gives the detail of each entry.
 - The carrier loop's last command can act up to 68 chips into segment 0 (design review 21), because the match can follow the block's command cycle.
 - The carrier loop's residual and the alias check's wrong-turn rate come from block-level simulation only.
 - A preamble whose only qualified blocks hold SFD symbols reports `PRE_NONE` and then always `INCONSISTENT`, because the consistency test has no preamble level; every 32-symbol preamble of code length 31 and spread 4 ends so.
-- Early energy present only during the STS raises `INCONSISTENT` in 145 of 1,000 packets (544 at high SNR) against the 99% of use case 2, because a residue under the threshold leaves the true path as a consistent result; the packets more than 0.3 ns early with both flags clear are no more than without the energy.
-- Blanking that takes up to 1/64 of the pulses of the first-path taps passes the blanking test, and where the key chooses the blanked pulses the remainder, at most (128 + a)/(64 a) of a first path of peak a LSB, moves it slightly (design review 62).
+- Early energy present only during the STS raises `INCONSISTENT` in 157 of 1,000 packets (617 at high SNR) against the 99% of use case 2, because a residue under the threshold leaves the true path as a consistent result; the packets more than 0.3 ns early with both flags clear are no more than without the energy.
+- Blanking that takes up to 1/64 of the pulses at every phase passes the blanking test (taps from 16 on can lose up to 15 pulses per segment more), and where the key chooses the blanked pulses the remainder, at most (128 + a)/(64 a) of a path of peak a LSB, moves the first path slightly (design review 62 and 71).
 - More than three 64-sample saturation bursts within 1,024 pulses raise `INCONSISTENT` through the blanking test, because the test cannot tell bursts from blanking locked to the pulses.
-- At high SNR (pulse peak 30 to 96 LSB) multipath packets clip, and 12% to 15% of genuine packets of the high-SNR runs raised `INCONSISTENT` without any early energy, most by the position test, as measured with an earlier form of the blanking test; the cause is not traced.
+- At high SNR (pulse peak 30 to 96 LSB) multipath packets clip, and 150, 145 and 121 of 1,000 genuine packets of the high-SNR runs raise `INCONSISTENT` without any early energy, most by the position test; the cause is not traced.
+- In the run with STS-only energy one pulse period ahead, 2 of 1,000 single-path packets without that energy report a first path about 32 ns early, flagged `INCONSISTENT`; the cause is not traced.
+- The accuracy summary counts flags set by the STS power per pulse alone or by the coherence test alone without leaving out the blanking test, so those two counts can be too high.
 - A single early path passes the coherence test with a probability of 0.47% per tested tap, so the boosted-STS populations pass 99% with little margin (993 to 997 of 1,000).
 - A preamble pass admitted just before an SFD timeout is counted in the next preamble CIR, which makes the per-pulse test up to 6 dB more lenient, because the pass count is taken where the pass reaches the first-path unit.
 - The register proof does not cover an APB access cut by a reset, because its requester never skips a setup cycle; top-level cases and an assertion do.
