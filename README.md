@@ -89,7 +89,7 @@ the RTL on every top-level case.
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
 | Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency, coherence and blanking tests as before them; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
-| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP` (these three on the revision before the blanking test); with the gain held at the preamble, early energy whose STS pulses are 30 dB stronger than its preamble copy 993 of 1,000 (99.30%), with four segments and 36 dB 997 of 1,000, at high SNR 997 and 996 of 1,000; early energy present only during the STS 145 of 1,000 (14.50%) and at high SNR 544 of 1,000 (54.40%) (**miss**); in every one of these six runs the packets more than 0.3 ns early with both flags clear are no more than on the same channels without the energy (at most 18 against 18 at 15 dB, none at high SNR); model engine | 99% each; early first paths at most 1 point above the same channels | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost_hi,boost4_hi,boost,boost4`, `make accuracy ACC_ENGINE=model ACC_KINDS=stsonly_hi,stsonly` |
+| Use case 2 at 0 ppm | noise only 994 of 1,000 (99.40%) report no first path; early energy from 6 dB below to 20 dB above the strongest path 997 of 1,000 (99.70%) and packets whose STS does not match the key 998 of 1,000 (99.80%) end with `INCONSISTENT` or `NO_FP` (these three on the revision before the blanking test); with the gain held at the preamble, early energy whose STS pulses are 30 dB stronger than its preamble copy 993 of 1,000 (99.30%), with four segments and 36 dB 998 of 1,000, at high SNR 999 and 996 of 1,000; early energy present only during the STS 157 of 1,000 (15.70%) and at high SNR 617 of 1,000 (61.70%) (**miss**); the same one pulse period ahead of a single path, clipping with it, 676 of 1,000 flagged (no target on that share), also through the RTL with every register equal to the model; in every one of these seven runs the packets more than 0.3 ns early with both flags clear are no more than on the same channels without the energy (at most 18 against 18 at 15 dB, none at high SNR or one pulse period ahead); model engine except where stated | 99% each; early first paths at most 1 point above the same channels | `make accuracy ACC_ENGINE=model ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=early,nokey`, `make accuracy ACC_ENGINE=model ACC_KINDS=boost_hi,boost4_hi,boost,boost4`, `make accuracy ACC_ENGINE=model ACC_KINDS=stsonly_hi,stsonly`, `make accuracy ACC_ENGINE=rtl ACC_KINDS=stsonly_pulse` |
 | Use case 2 at up to 40 ppm | noise only 775 of 791, early energy (0 to 6 dB below the strongest path) 767 of 789, model engine, before the per-pulse consistency test, a stopped partial count of 1,000 each that can reach at most 98.4% and 97.8%; 16 and 21 packets end without a result (**miss**) | 99% each | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=noise,early` |
 | Use case 3 | saturation bursts at 0 ppm 1,982 of 2,000 (99.10%), model engine, `make accuracy ACC_ENGINE=model ACC_KINDS=sat`; at up to 40 ppm interferer 971 of 1,010 (96.14%), saturation bursts 960 of 1,010 (95.05%), model engine, partial, before the present SFD decision, no verdict | use case 1 at 3 dB more SNR | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=cw,sat` |
 | Use case 4, result latency | worst 794 cycles over the 41 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
