@@ -611,7 +611,7 @@ cover point is unhit and not listed below. Test failures are reported by
      - 1,088 of 1,203 points (90.44%)
      - 90%
    * - Branches in ``rtl/``
-     - 1,404 of 1,420 points (98.87%)
+     - 1,402 of 1,418 points (98.87%)
      - 90%
    * - Cover points
      - 42 of 42 hit

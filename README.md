@@ -83,9 +83,9 @@ the RTL on every top-level case.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Lint, elaboration | clean, one reasoned waiver | clean | `make lint`, `make elab` |
-| Top-level cases | 131 of 134 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
+| Top-level cases | 132 of 135 directed cases, 24 random packets (seeds 1 to 24) and the register header check pass, every result register and CIR word bit-exact against the model; three cases fail as listed below, with the RTL equal to the model | all pass | `make test-top` |
 | SFD timeout corner case over case seeds 31001 to 31050 | `los_l31_d4_sfd_timeout`, `los_l31_d4_decoy_sfd_timeout200` and `los_l31_d4_decoy_pre_loss` 50 of 50, `los_l31_d4_ppm_p3_sfd_timeout` 48 of 50; `los_l31_d4_sfd_timeout` and `los_l31_d4_ppm_p3_sfd_timeout` rerun on this revision, the other two on the revision before the per-pulse consistency test | all pass | `make test-seeds` |
-| Unit testbenches | acq 2,225,007, sts_corr 4,214,923, fp 2,195,137 checks, none failed | all pass | `make test-unit` |
+| Unit testbenches | acq 2,225,007, sts_corr 4,214,923, fp 2,796,477 checks, none failed | all pass | `make test-unit` |
 | Initial values | 15 of 15 runs pass, five directed cases each from three random initial states | all pass | `make test-xinit` |
 | Use case 1 at 0 ppm | 1,899 of 2,000 within 0.3 ns (94.95%), model engine, seeds 100,000 to 101,999, 9 without a result, the same with the per-pulse consistency, coherence and blanking tests as before them; CIR bound worst 5.13 sigma (**miss** by one packet) | 95% within 0.3 ns | `make accuracy ACC_ENGINE=model ACC_KINDS=ranging` |
 | Use case 1 at up to 40 ppm | 1,140 of 1,277 (89.27%), model engine, partial, before the present SFD decision (**miss**) | 95% | `make accuracy ACC_ENGINE=model ACC_PPM_MAX=40 ACC_KINDS=ranging` |
@@ -95,13 +95,13 @@ the RTL on every top-level case.
 | Use case 4, result latency | worst 794 cycles over the 41 RTL packets of the CI subset | 1,024 cycles | `make accuracy-ci` |
 | Noise estimate on white noise | KS 0.0250 over 1,000 RTL packets, 0.0267 over 994 model packets at 0 ppm | KS under the limit of `doc/accuracy.rst` | `make accuracy ACC_ENGINE=rtl ACC_KINDS=noise`, `make accuracy ACC_ENGINE=model ACC_KINDS=noise,early` |
 | First-path error at the window edges | within 0.05 ns on tap 0 and tap 255, also with a second pulse shape | 0.3 ns | `make test-top` |
-| Coverage | lines 1,088 of 1,203 (90.44%), branches 1,404 of 1,420 (98.87%), 42 of 42 cover points | 90% lines and branches, every cover point | `make coverage` |
+| Coverage | lines 1,088 of 1,203 (90.44%), branches 1,402 of 1,418 (98.87%), 42 of 42 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
-| Mutation check | 31 of 34 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
+| Mutation check | 33 of 36 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Synthesis | whole block at full size, 1,111,839 cells, setup met at WC (+461.2 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of `make synth` | pass | `make gls-reset`, `make gls-top` |
 | Layout | 25 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr` and `cuwb_fp` at their layout sizes and `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on this revision's RTL (`make pnr-report` over those four rows passes), 5 pieces on the revision before it and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_sfd` routed clean but misses WC setup by 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 879 s of steps on 8 cores of a clean clone with an empty HOME (lint and elab 12 s, test 347 s, coverage 54 s, formal 27 s, mutants 439 s); 2,451 s on 2 cores pinned with `taskset`, with synthesis on the other cores | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| CI time | 1,320 s of steps on 8 cores of a clean clone with an empty HOME, with a layout and synthesis running beside it (lint and elab 12 s, test 667 s, coverage 103 s, formal 35 s, mutants 503 s); 2,451 s on 2 cores pinned with `taskset` on the revision before, which had two mutant rows fewer | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
