@@ -16,10 +16,11 @@ keeping every module above 1,000 gates makes Yosys 0.69 crash in ``opt_clean``,
 and a flat run of the block did not finish technology mapping in 1 h 53 min.
 
 The tables below are from ``make synth`` on this revision's RTL, in a run
-of 1 h 2 min on the shared machine, with a CI run beside it. The RTL of
-``cuwb_fe``, ``cuwb_acq`` and ``cuwb_sfd`` is the same as at revision b878aab,
-yet their cell counts differ from that revision's run by up to 0.6%; the
-cause was not looked into.
+of 57 min on the shared machine, with a layout and a CI run beside it. Only
+``cuwb_fp`` changed since the run before. The cell counts of ``cuwb_acq``
+and ``cuwb_sts_corr``, whose RTL did not change, differ from that run by
+0.1% and 0.6%, and ``cuwb_acq`` has one flop more; the cause was not looked
+into.
 
 Slack is from the netlist before placement, with ideal clocks and no wires,
 against the port timing of section Layout runs of the architecture chapter.
@@ -53,12 +54,12 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 1,108.3
      - **-15.8**
    * - cuwb_acq
-     - 467,286
-     - 64,521
-     - 74,877
-     - 461.2
+     - 467,553
+     - 64,378
+     - 74,878
+     - 370.8
      - 53.8
-     - 1,247.8
+     - 1,215.4
      - 16.7
    * - cuwb_sfd
      - 62,138
@@ -77,12 +78,12 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 1,053.2
      - 17.2
    * - cuwb_sts_corr
-     - 211,296
-     - 26,588
+     - 210,031
+     - 26,462
      - 28,826
-     - 977.2
+     - 951.0
      - 55.0
-     - 1,406.8
+     - 1,407.4
      - 17.2
    * - cuwb_seg_comb
      - 72,941
@@ -93,12 +94,12 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 1,028.4
      - **-18.5**
    * - cuwb_fp
-     - 215,077
-     - 25,134
-     - 13,879
-     - 675.6
+     - 215,601
+     - 25,202
+     - 13,904
+     - 688.2
      - 53.8
-     - 1,355.6
+     - 1,360.1
      - 16.7
    * - cuwb_csr
      - 12,793
@@ -109,22 +110,22 @@ of the register-file macros (``wdata_in`` in ``cuwb_fe`` and
      - 927.4
      - 17.2
    * - cuwb_top
-     - 1,111,839
-     - 150,556
-     - 141,407
-     - 461.2
+     - 1,111,365
+     - 150,355
+     - 141,433
+     - 370.8
      - 35.0
      - 927.4
      - **-18.5**
 
 The whole block meets setup at both corners. Its worst path at WC runs from
-the read start of the ``cuwb_acq`` correlator (``u_corr.o_rd_start``) to a
+the shift register of the ``cuwb_acq`` correlator (``u_corr.shift_r``) to a
 fold buffer of the same unit (``u_fold``). The paths between units are those
 launched by a flop or macro that enter a unit through one of its input pins
-(34,286 endpoints). For each receiving unit the table below gives the worst
+(34,310 endpoints). For each receiving unit the table below gives the worst
 of them, and every one meets setup and hold at both corners. The worst setup
-path at WC runs from the pass confirmation of the ``cuwb_acq`` controller
-(``u_ctl.o_pass_confirmed``) to ``u_match.f1_up_r`` in ``cuwb_sfd``. The
+path at WC runs from a sample of the ``cuwb_fe`` aligner (``u_align.o_smp``)
+to the NCO command of ``cuwb_acq`` (``u_nco.cmd_inc_r``). The
 worst hold path at BC runs from the CIR page register of ``cuwb_csr``
 (``u_regs.cir_page_r``) to the read enable of the CIR RAM of ``cuwb_sfd``.
 
@@ -142,24 +143,24 @@ worst hold path at BC runs from the CIR page register of ``cuwb_csr``
      - 1,374.1
      - 17.1
    * - cuwb_acq
-     - 737.1
+     - 619.5
      - 55.0
-     - 1,392.6
+     - 1,338.3
      - 17.2
    * - cuwb_sfd
-     - 578.5
+     - 620.0
      - 57.7
-     - 1,318.3
+     - 1,334.7
      - 14.3
    * - cuwb_sts_feed
      - 969.5
-     - 98.3
+     - 98.5
      - 1,376.8
      - 38.4
    * - cuwb_sts_corr
-     - 1,014.3
+     - 1,008.2
      - 59.9
-     - 1,406.8
+     - 1,407.4
      - 19.3
    * - cuwb_seg_comb
      - 731.8
@@ -167,9 +168,9 @@ worst hold path at BC runs from the CIR page register of ``cuwb_csr``
      - 1,382.1
      - 18.0
    * - cuwb_fp
-     - 907.3
+     - 850.1
      - 55.0
-     - 1,467.8
+     - 1,447.5
      - 17.2
    * - cuwb_csr
      - 1,408.1

@@ -98,7 +98,7 @@ the RTL on every top-level case.
 | Coverage | lines 1,088 of 1,203 (90.44%), branches 1,402 of 1,418 (98.87%), 42 of 42 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 33 of 36 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Synthesis | whole block at full size, 1,111,839 cells, setup met at WC (+461.2 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
+| Synthesis | whole block at full size, 1,111,365 cells, setup met at WC (+370.8 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of `make synth` | pass | `make gls-reset`, `make gls-top` |
 | Layout | 25 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr` and `cuwb_fp` at their layout sizes and `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on this revision's RTL (`make pnr-report` over those four rows passes), 5 pieces on the revision before it and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_sfd` routed clean but misses WC setup by 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | 1,320 s of steps on 8 cores of a clean clone with an empty HOME, with a layout and synthesis running beside it (lint and elab 12 s, test 667 s, coverage 103 s, formal 35 s, mutants 503 s); 2,451 s on 2 cores pinned with `taskset` on the revision before, which had two mutant rows fewer | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
