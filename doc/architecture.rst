@@ -735,16 +735,16 @@ constraints are unchanged since.
      - 0
      - b878aab
    * - ``cuwb_fp`` at SPAN 32 BINS 16
-     - 45,434
-     - 5,967
+     - 44,878
+     - 5,960
      - 0.43
-     - 45.2
-     - 71.1
-     - 724.9
-     - 23.6
+     - **-16.2**
+     - 73.5
+     - 694.5
+     - 24.7
      - 0
      - 0
-     - d63799d
+     - a02a595
    * - ``cuwb_sts_corr`` at LANES 4
      - 34,745
      - 4,908
@@ -758,7 +758,8 @@ constraints are unchanged since.
      - 8f7c523
 
 Every row in the table routes with no DRC violation and no unrouted net, and
-every row except ``cuwb_sfd`` meets setup and hold at both corners. The rows of 1011432 were repaired with
+every row except ``cuwb_sfd`` and ``cuwb_fp`` meets setup and hold at both
+corners. The rows of 1011432 were repaired with
 the earlier hold margin of 10 ps, and their smallest margins are BC hold at
 output ports: 2.9 ps in ``cuwb_acq_ctl``, 3.8 ps in ``cuwb_fe_align`` and
 3.9 ps in ``cuwb_acq_corr``. With that margin ``cuwb_fe_blank_dc`` and
@@ -775,10 +776,16 @@ WC) on that input, and a 24-bit ripple add follows it in the same cycle.
 Registering the event inside the unit before the add would remove the path
 and is not done.
 
-``make pnr-report`` fails on this revision, because ``cuwb_sfd`` misses setup
-and because 2 rows have no routed layout: ``cuwb_fe_nbi_det`` and
-``cuwb_fe_nbi_cancel``, whose runs were stopped to save memory for the
-detailed routes of ``cuwb_fp`` and ``cuwb_sts_corr`` and did not finish in
-the time. The detailed route of ``cuwb_sts_corr`` was stopped by the
-operating system twice at about 9 GB, when routes ran beside it on the
-machine, and passed on its third run.
+``cuwb_fp`` misses setup at WC by 16.2 ps on the path from the input port
+``i_cfg`` (``STS_OFFSET``) through the subtract of the timestamp base to
+``ts_offset_r``, for the same reason: the port delay of 744 ps, hold buffers
+on the input and a 26-bit ripple subtract in one cycle. The window base,
+whose port led the worst path of the run before (13.4 ps short), is
+registered in front of that subtract. Registering the configuration there
+as well would remove the path and is not done.
+
+``make pnr-report`` fails on this revision, because ``cuwb_sfd`` and
+``cuwb_fp`` miss setup and because the work folders of the rows laid out on
+earlier revisions are not kept. The detailed route of ``cuwb_sts_corr`` was
+stopped by the operating system twice at about 9 GB, when routes ran beside
+it on the machine, and passed on its third run.

@@ -294,8 +294,14 @@ this revision.
 ``make pnr-report`` fails on this revision. ``cuwb_sfd`` routes with no DRC
 violation but misses setup at WC by 35.7 ps on the path from the input port
 ``i_acq_evt`` through about 20 hold buffers into a 24-bit add that ends in
-``u_match.f1_down_r``. The work folders of the 21 rows laid out before this
-revision are not kept, so the report lists them as missing, although their
+``u_match.f1_down_r``. ``cuwb_fp`` routes with no DRC violation but misses
+setup at WC by 16.2 ps on the path from the input port ``i_cfg``
+(``STS_OFFSET``) through hold buffers into the 26-bit subtract that ends in
+``ts_offset_r``. Its run before, without the register on the window base,
+missed by 13.4 ps on the path from ``i_feed_evt``. Both units would close by
+registering the port before the arithmetic, which is not done after two
+layout runs of ``cuwb_fp``. The work folders of the 25 rows laid out before
+this revision are not kept, so the report lists them as missing, although their
 RTL and constraints are unchanged (section Layout runs of the architecture
 chapter). The stale check of the report has no committed test, because tests
 of the build scripts are outside the project. A run on a made-up row whose

@@ -100,7 +100,7 @@ the RTL on every top-level case.
 | Mutation check | 33 of 36 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
 | Synthesis | whole block at full size, 1,111,365 cells, setup met at WC (+370.8 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of `make synth` | pass | `make gls-reset`, `make gls-top` |
-| Layout | 25 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr` and `cuwb_fp` at their layout sizes and `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on this revision's RTL (`make pnr-report` over those four rows passes), 5 pieces on the revision before it and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_sfd` routed clean but misses WC setup by 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
+| Layout | 24 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr`, `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on the RTL of this revision, 5 pieces on the revision before them and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_fp` laid out on this revision and `cuwb_sfd` route clean but miss WC setup by 16.2 ps and 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
 | CI time | 1,320 s of steps on 8 cores of a clean clone with an empty HOME, with a layout and synthesis running beside it (lint and elab 12 s, test 667 s, coverage 103 s, formal 35 s, mutants 503 s); 2,451 s on 2 cores pinned with `taskset` on the revision before, which had two mutant rows fewer | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
@@ -149,9 +149,10 @@ gives the detail of each entry.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
 - `cuwb_sts_corr_blank` repeats the tap decode and the hold of `cuwb_sts_corr_energy`, because joining them would change a unit that is laid out and signed off on this revision.
-- `make pnr-report` over the whole block fails, because the work folders of the 21 rows laid out before this revision are not kept.
+- `make pnr-report` over the whole block fails, because the work folders of the 25 rows laid out before this revision are not kept.
 - The stale check of `make pnr-report` has no committed test, because tests of the build scripts are outside the project; a run on a made-up row showed it.
 - `cuwb_sfd` routes with no DRC violation but misses WC setup by 35.7 ps from `i_acq_evt` to `u_match.f1_down_r`, because hold buffers on that input and a 24-bit add share one cycle.
+- `cuwb_fp` routes with no DRC violation but misses WC setup by 16.2 ps from `i_cfg` (`STS_OFFSET`) to `ts_offset_r` (13.4 ps from `i_feed_evt` at ca84ea1, before the window base was registered), because hold buffers on that input and a 26-bit subtract share one cycle; two layout runs were made.
 - The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
