@@ -364,7 +364,7 @@ the last column names the test or run that covers it or says that none does.
      - Early energy present only during the STS, one pulse period (15.8 to 16.2 samples) ahead of a line-of-sight path and 0 to 5 dB above it, clips only in the pulses in which its polarity agrees with the key's pulse before, so blanking takes about half the pulses at phases 4 to 13. The peak loses 10 to 12 dB, the peak term of the threshold falls with it, and the run starts on the leading edge of the true path, whose phases hold no blanked sample. The test of rows 62 to 64 read only the phases of ``j - 1``, ``j`` and ``j + 1`` and left first paths 2.3 to 2.9 ns early with both flags clear.
      - high
      - ``Bf`` is the largest of the 16 elements of ``i_sts_blank``. ``cuwb_fp_blank`` compares every element with ``floor(S * Np / 64)`` and takes the OR of the 16 results in a stage of its own. The stages run free and are read in ``ST_FINISH``, more than 300 cycles after the counts are final. The ports ``i_valid`` and ``i_tap`` and their select are gone, and ``COH_SEL_W`` still serves the coherence test.
-     - The review's run of 4,000 packets of this population on the fixed-point model (seeds 900,000 to 903,999, peak 60 to 96 LSB, noise 0.3 to 1.5 LSB, ``WIN_PRE`` 16 to 48, the gain set on the true path, each packet paired with the same channel without the energy, both rules decided from the same trace): 62 packets (1.55%) more than 0.3 ns early with both flags clear under the old test, none under the new one, none on the same channels. Seed 900,598 (``WIN_PRE`` 21, peak 83.3 LSB, 3.5 dB above, ``B[4]`` to ``B[13]`` 494): ``RES_FLAGS`` 0x101 and tap 18.36 on the model of 9514729, 0x105 on the RTL testbench of this revision, which passes its 9,427 checks against the model. ``make lint`` and ``make elab`` clean, ``make test-top`` 156 passed with the 3 listed known issues, ``make test-xinit`` 15 passed. A synthesis of ``cuwb_fp_blank`` alone (Yosys, ASAP7 RVT SS, 2,003 ps) gives 229 ps for the OR stage, and the compare stage is unchanged. The layout of ``cuwb_fp`` is to be run
+     - The review's run of 4,000 packets of this population on the fixed-point model (seeds 900,000 to 903,999, peak 60 to 96 LSB, noise 0.3 to 1.5 LSB, ``WIN_PRE`` 16 to 48, the gain set on the true path, each packet paired with the same channel without the energy, both rules decided from the same trace): 62 packets (1.55%) more than 0.3 ns early with both flags clear under the old test, none under the new one, none on the same channels. Seed 900,598 (``WIN_PRE`` 21, peak 83.3 LSB, 3.5 dB above, ``B[4]`` to ``B[13]`` 494): ``RES_FLAGS`` 0x101 and tap 18.36 on the model of 9514729, 0x105 on the RTL testbench of this revision, which passes its 9,427 checks against the model. ``make lint`` and ``make elab`` clean, ``make test-top`` 156 passed with the 3 listed known issues, ``make test-xinit`` 15 passed. A synthesis of ``cuwb_fp_blank`` alone (Yosys, ASAP7 RVT SS, 2,003 ps) gives 229 ps for the OR stage, and the compare stage is unchanged. ``make pnr-unit-cuwb_fp`` and ``make pnr-report PNR_UNITS=cuwb_fp``: routed with no DRC violation, hold met at both corners, setup met at BC and missed at WC by 16.2 ps on the path from the input port ``i_cfg`` to ``ts_offset_r``, which the blanking test does not touch (known issues)
    * - 69
      - ``make test-unit-fp`` fails with this revision and the model of the same rule (2,194,984 passed, 154 failed), because the testbench checks ``Bf`` against its own function of ``j - 1`` to ``j + 1`` and its ``BLANK_OTHERS`` draws expect counts above the limit away from the first path not to flag. Without that model the branch compares the RTL with a model of the old test. No test of the project's testbench yet fails before this change and passes after it, and no directed case holds the packet of row 68.
      - high
