@@ -448,12 +448,13 @@ current.
 
 The rows below are printed by ``make pnr-report``, each laid out on the
 revision in its last column, whose RTL of the row and constraints are those
-of this revision. The rows of b878aab, 8f7c523 and d63799d were laid out
-with the flow settings of this revision, and ``make pnr-report`` over those
-four rows passes on it. The rows of 05dab07 were laid out with the same flow
-settings, and the other rows before the flow settings joined the sources of
-a row. The work folders of those earlier runs are not kept, so a ``make
-pnr-report`` on this revision lists them as missing. Their RTL files and
+of this revision. The rows of 1efbffe, b878aab and 8f7c523 were laid out
+with the flow settings of this revision. ``make pnr-report`` over the row of
+1efbffe fails on the WC setup of ``cuwb_fp`` (below), and over the three
+other rows it passed on the revision before. The rows of 05dab07 were laid
+out with the same flow settings, and the other rows before the flow settings
+joined the sources of a row. The work folders of the earlier runs are not
+kept, so a ``make pnr-report`` on this revision lists them as missing. Their RTL files and
 constraints are unchanged since.
 
 .. list-table::
@@ -744,7 +745,7 @@ constraints are unchanged since.
      - 24.7
      - 0
      - 0
-     - a02a595
+     - 1efbffe
    * - ``cuwb_sts_corr`` at LANES 4
      - 34,745
      - 4,908
