@@ -226,10 +226,10 @@ on the netlist above.
      - Peak memory
    * - ``make gls-reset``
      - pass, 425 checks
-     - 2 min (Icarus compile 51 s, run 36 s)
+     - 2 min (Icarus compile 46 s, run 33 s)
      - 6.3 GB, in the Icarus compile
    * - ``make gls-top``
      - pass, ``los_l31_d4_seg1`` with seed 1, 1,063 words equal to the
        model
-     - 17 min (simulation 158 s)
+     - 15 min (simulation 120 s)
      - 3.3 GB, in the Verilator build of ``cuwb_acq``
