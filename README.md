@@ -101,7 +101,7 @@ the RTL on every top-level case.
 | Synthesis | whole block at full size, 1,111,365 cells, setup met at WC (+370.8 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
 | Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of `make synth` | pass | `make gls-reset`, `make gls-top` |
 | Layout | 24 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr`, `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on the RTL of this revision, 5 pieces on the revision before them and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_fp` laid out on this revision and `cuwb_sfd` route clean but miss WC setup by 16.2 ps and 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 1,320 s of steps on 8 cores of a clean clone with an empty HOME, with a layout and synthesis running beside it (lint and elab 12 s, test 667 s, coverage 103 s, formal 35 s, mutants 503 s); 2,451 s on 2 cores pinned with `taskset` on the revision before, which had two mutant rows fewer | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| CI time | 1,320 s of steps on 8 cores of a clean clone with an empty HOME, with a layout and synthesis running beside it (lint and elab 12 s, test 667 s, coverage 103 s, formal 35 s, mutants 503 s); 2,490 s on 2 cores pinned with `taskset` (lint and elab 11 s, test 1,071 s, coverage 177 s, formal 63 s, mutants 1,168 s) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
