@@ -1696,6 +1696,7 @@ module tb_fp;
       bit covered;
       string taps = "";
       string phases = "";
+      string summary;
       covered = env.blank_set > 0 && env.blank_clear > 0 && env.blank_edge_set > 0 && env.blank_edge_clear > 0 &&
                 env.blank_wrap_set > 0 && env.blank_wrap_clear > 0 && env.blank_small_set > 0 &&
                 env.blank_small_clear > 0 && env.blank_large_set > 0 && env.blank_large_clear > 0 &&
@@ -1711,21 +1712,16 @@ module tb_fp;
         covered &= env.blank_phase_set[r] > 0 && env.blank_phase_clear[r] > 0;
         phases = {phases, $sformatf(" %0d:%0d/%0d", r, env.blank_phase_set[r], env.blank_phase_clear[r])};
       end
-      sb.check(covered, $sformatf({"flag decided by the blanking test: set in %0d results, clear in %0d, at the limit ",
-                                   "%0d/%0d, wrapped %0d/%0d, S*Np 64 %0d/%0d, 65536 %0d/%0d, ",
-                                   "set away from the first path %0d, by one count %0d, taps%s, phases%s"},
-                                  env.blank_set, env.blank_clear, env.blank_edge_set,
-                                  env.blank_edge_clear, env.blank_wrap_set, env.blank_wrap_clear,
-                                  env.blank_small_set, env.blank_small_clear, env.blank_large_set,
-                                  env.blank_large_clear, env.blank_away_set, env.blank_away_edge_set, taps, phases));
-      $display("%s", $sformatf({"blank_coverage     flag decided by the blanking test: set in %0d results, clear in %0d, ",
-                                "at the limit set %0d clear %0d, wrapped set %0d clear %0d, S*Np 64 set %0d clear %0d, ",
-                                "S*Np 65536 set %0d clear %0d, set away from the first path %0d, by one count %0d, ",
-                                "tap:set/clear by element%s, phase:set/clear at the limit%s"},
-                               env.blank_set, env.blank_clear, env.blank_edge_set, env.blank_edge_clear,
-                               env.blank_wrap_set, env.blank_wrap_clear, env.blank_small_set, env.blank_small_clear,
-                               env.blank_large_set, env.blank_large_clear, env.blank_away_set,
-                               env.blank_away_edge_set, taps, phases));
+      summary = $sformatf({"flag decided by the blanking test: set in %0d results, clear in %0d, ",
+                           "at the limit set %0d clear %0d, wrapped set %0d clear %0d, S*Np 64 set %0d clear %0d, ",
+                           "S*Np 65536 set %0d clear %0d, set away from the first path %0d, by one count %0d, ",
+                           "tap:set/clear by element%s, phase:set/clear at the limit%s"},
+                          env.blank_set, env.blank_clear, env.blank_edge_set, env.blank_edge_clear,
+                          env.blank_wrap_set, env.blank_wrap_clear, env.blank_small_set, env.blank_small_clear,
+                          env.blank_large_set, env.blank_large_clear, env.blank_away_set,
+                          env.blank_away_edge_set, taps, phases);
+      sb.check(covered, summary);
+      $display("blank_coverage     %s", summary);
     end
     sb.end_run("fp unit test");
   end
