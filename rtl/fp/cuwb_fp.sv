@@ -107,6 +107,7 @@ module cuwb_fp
   // timestamp base
   logic signed [   SLIP_W-1:0]             slip_r;
   logic        [   SIDX_W-1:0]             win_base_r;
+  logic        [    OFS_W-1:0]             sts_offset_r;
   logic signed [     SIDX_W:0]             ts_offset_r;
   logic signed [     SIDX_W:0]             ts_base_r;
 
@@ -498,14 +499,15 @@ module cuwb_fp
     end
   end
 
-  // The window base is registered before the subtract, because the port
-  // arrives late in the cycle and hold repair lengthens it further.
+  // Both operands of the subtract are registered, because a port arrives late
+  // in the cycle and hold repair lengthens it further.
   always_ff @(posedge i_clk) begin
-    win_base_r  <= i_feed_evt.win_base;
-    ts_offset_r <= $signed(
+    win_base_r   <= i_feed_evt.win_base;
+    sts_offset_r <= i_cfg.sts_offset;
+    ts_offset_r  <= $signed(
         {1'b0, win_base_r}
     ) - $signed(
-        (SIDX_W + 1)'({i_cfg.sts_offset, 1'b0})
+        (SIDX_W + 1)'({sts_offset_r, 1'b0})
     );
     ts_base_r <= ts_offset_r + (SIDX_W + 1)'(slip_r);
   end
