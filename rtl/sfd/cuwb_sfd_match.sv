@@ -102,11 +102,15 @@ module cuwb_sfd_match
     end
   end
 
-  // frequency step, pipelined, so a step in cycle t restarts the run from cycle t + 4
+  // Frequency step, pipelined, so a step in cycle t restarts the run from
+  // cycle t + 4. The increment is registered before the subtract, because the
+  // port arrives late in the cycle and hold repair lengthens it further; the
+  // difference and its magnitude then share the second stage.
+  logic signed [NCO_W-1:0] freq_r;
   logic signed [NCO_W-1:0] freq_prev_r;
+  logic signed [DELTA_W-1:0] f1_up;
+  logic [NCO_W-1:0] f1_down;
   logic f1_search_r;
-  logic signed [DELTA_W-1:0] f1_up_r;
-  logic [NCO_W-1:0] f1_down_r;
   logic f2_search_r;
   logic [NCO_W-1:0] f2_delta_r;
   logic f3_search_r;
@@ -115,11 +119,13 @@ module cuwb_sfd_match
   logic restart_pending_r;
   logic restart;
 
+  assign f1_up   = DELTA_W'(freq_r) - DELTA_W'(freq_prev_r);
+  assign f1_down = NCO_W'(DELTA_W'(freq_prev_r) - DELTA_W'(freq_r));
+
   always_ff @(posedge i_clk) begin
-    freq_prev_r <= i_freq;
-    f1_up_r     <= DELTA_W'(i_freq) - DELTA_W'(freq_prev_r);
-    f1_down_r   <= NCO_W'(DELTA_W'(freq_prev_r) - DELTA_W'(i_freq));
-    f2_delta_r  <= f1_up_r[DELTA_W-1] ? f1_down_r : NCO_W'(f1_up_r);
+    freq_r      <= i_freq;
+    freq_prev_r <= freq_r;
+    f2_delta_r  <= f1_up[DELTA_W-1] ? f1_down : NCO_W'(f1_up);
     f3_lo_r     <= f2_delta_r[DELTA_HALF_W-1:0] * i_sym_smp;
     f3_hi_r     <= f2_delta_r[NCO_W-1:DELTA_HALF_W] * i_sym_smp;
   end
