@@ -117,7 +117,10 @@ synth: tools
 PNR_WHOLE_UNITS := cuwb_sts_feed cuwb_csr cuwb_sfd
 PNR_REDUCED_UNITS := cuwb_acq cuwb_sts_corr cuwb_fp
 PNR_WORK ?= $(or $(TMPDIR),/tmp)/cuwb-pnr
-PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
+# The stock flow runs its steps one at a time (-j1): under make -j it looks for
+# the floorplan constraints before the floorplan step, which writes them
+# without a rule of their own, and stops.
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(1) SYNTH_HIERARCHICAL=0 \
   REDUCED_SIZES=1
 PNR_PRINT = $(call PNR_FLOW,$(1)) print-$(2) | sed -n 's/^$(2): //p'
