@@ -42,3 +42,9 @@ foreach corner {WC BC} {
   puts "corner $corner hold"
   report_checks -path_delay min -scenes $corner -format slack_only -digits 1
 }
+
+# every endpoint and every port constrained, no clock missing, no loop; the
+# command lists what it finds and returns 1 only when it finds nothing
+set clean [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops \
+  -generated_clocks]
+puts "constraint check: [expr {$clean ? {clean} : {failed}}]"

@@ -46,6 +46,11 @@ def unit_row(work, sdc, unit):
         return fail(unit, f"check.txt is not timed against {sdc}")
     if re.search(r"^\[?error", text, re.M | re.I):
         return fail(unit, "error in check.txt")
+    constrained = re.search(r"^constraint check: (\w+)$", text, re.M)
+    if not constrained:
+        return fail(unit, "no constraint check in check.txt")
+    if constrained.group(1) != "clean":
+        return fail(unit, "unconstrained endpoint, port without delay, unclocked flop or loop in check.txt")
     unrouted = re.search(r"^unrouted nets: (\d+)$", text, re.M)
     slack = {}
     for corner in ("WC", "BC"):
