@@ -109,8 +109,10 @@ synth: tools
 	    sta -no_init -exit syn/report.tcl 2>&1 | grep -v '^Warning' | tee -a $(BUILD)/syn/$(SYN_DESIGN).txt; \
 	done
 
-# layout on ASAP7 with the stock flow, one flow run per unit or piece; make -j
-# runs several, and a route of 40,000 cells takes about 12 GB. The default list
+# layout on ASAP7 with the stock flow, one flow run per unit or piece. make -j
+# runs several, but the detailed route of cuwb_sfd alone takes over 19 GB and
+# that of cuwb_fp about 13 GB, so on a machine of 24 GB plain make pnr, one row
+# at a time, is the safe call. The default list
 # is the whole block: the units laid out whole, the units laid out at their
 # layout sizes (PNR_PARAMS_<unit> in syn/config.mk) and the pieces of the
 # units too large even then (PNR_PIECES there).
