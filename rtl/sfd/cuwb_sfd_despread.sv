@@ -136,6 +136,18 @@ module cuwb_sfd_despread
     end
   end
 
+  // The chip index arrives late from the port and hold repair lengthens it
+  // further, so the 24-bit compare is made of two 12-bit halves side by side
+  // instead of one carry chain.
+  localparam int CHIP_HALF_W = CHIP_W / 2;
+
+  logic chip_reached;
+
+  assign chip_reached =
+      (i_smp.chip[CHIP_W-1:CHIP_HALF_W] > first_chip[CHIP_W-1:CHIP_HALF_W]) ||
+      ((i_smp.chip[CHIP_W-1:CHIP_HALF_W] == first_chip[CHIP_W-1:CHIP_HALF_W]) &&
+       (i_smp.chip[CHIP_HALF_W-1:0] >= first_chip[CHIP_HALF_W-1:0]));
+
   // input register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,7 +155,7 @@ module cuwb_sfd_despread
     end else begin
       in_r.valid <= i_smp.valid && !i_flush;
     end
-    in_r.reached <= i_smp.chip >= first_chip;
+    in_r.reached <= chip_reached;
     in_r.chip    <= i_smp.chip;
     in_r.x       <= start_r[0] ? i_smp.s1 : i_smp.s0;
   end
