@@ -110,7 +110,7 @@ synth: tools
 	done
 
 # layout on ASAP7 with the stock flow, one flow run per unit or piece. make -j
-# runs several, but the detailed route of cuwb_sfd alone takes over 19 GB and
+# runs several, but the detailed route of cuwb_sfd alone takes about 21 GB and
 # that of cuwb_fp about 13 GB, so on a machine of 24 GB plain make pnr, one row
 # at a time, is the safe call. The default list
 # is the whole block: the units laid out whole, the units laid out at their

@@ -198,8 +198,8 @@ raised against it later. The fixes are part of the design:
 Layout sizes
 ------------
 
-The stock OpenROAD flow routes about 30,000 ASAP7 cells in an hour and needs
-18 GB for 60,000. A unit that synthesizes past 40,000 cells is therefore laid
+The stock OpenROAD flow routes about 30,000 ASAP7 cells in an hour, and its
+detailed route needed 20.8 GB for the 61,751 cells of ``cuwb_sfd``. A unit that synthesizes past 40,000 cells is therefore laid
 out at reduced sizes, which are parameters of its own top module. Every such
 parameter defaults to the size of the block, so the block, its tests and
 ``make synth`` always use the full sizes. The layout sizes are set once, as
@@ -442,20 +442,30 @@ the row reads, of ``syn/constraint.sdc``, of the flow settings
 ``syn/config.mk`` and of the hold-repair script ``syn/hold_buffers.tcl``. ``make pnr-report`` fails a row
 that has no routed layout, a row whose files differ from the checked-out
 ones (stale), a row whose check was not timed against
-``syn/constraint.sdc``, and a row with a negative slack, an unrouted net or
-a DRC violation. A change of the stock flow's own scripts leaves a row
-current.
+``syn/constraint.sdc``, a row where the timer's constraint check
+(``check_setup``) finds an unconstrained endpoint, a port without a delay,
+an unclocked flop or a combinational loop, and a row with a negative slack,
+an unrouted net or a DRC violation. A change of the stock flow's own
+scripts leaves a row current.
+
+Each row runs the stock flow's steps one at a time, so ``make -j pnr`` can
+lay out rows side by side. The detailed route is the step that needs most
+memory: in its own process it peaked at 20.8 GB for ``cuwb_sfd`` (61,751
+cells), and ``cuwb_fp`` had reached 12.9 GB when the operating system
+stopped it beside that route. On a machine of
+24 GB the rows are therefore laid out one at a time, as plain ``make pnr``
+does.
 
 The rows below are printed by ``make pnr-report``, each laid out on the
-revision in its last column, whose RTL of the row and constraints are those
-of this revision. The rows of 1efbffe, b878aab and 8f7c523 were laid out
-with the flow settings of this revision. ``make pnr-report`` over the row of
-1efbffe fails on the WC setup of ``cuwb_fp`` (below), and over the three
-other rows it passed on the revision before. The rows of 05dab07 were laid
-out with the same flow settings, and the other rows before the flow settings
-joined the sources of a row. The work folders of the earlier runs are not
-kept, so a ``make pnr-report`` on this revision lists them as missing. Their RTL files and
-constraints are unchanged since.
+revision in its last column, whose RTL of the row, constraints and flow
+settings are those of this revision; the report judges that from the
+recorded blobs. The rows of 1805c81 and 6c42b6b were laid out from the
+sources of this revision and timed with its report, which also runs the
+constraint check. The other rows were laid out on earlier revisions and
+were not laid out again after the last change: the rows of b878aab and
+05dab07 with the flow settings of this revision, the others before the flow
+settings joined the sources of a row. Their work folders are not kept, so a
+``make pnr-report`` on this revision lists them as missing.
 
 .. list-table::
    :header-rows: 1
@@ -473,15 +483,15 @@ constraints are unchanged since.
      - Revision
    * - ``cuwb_sts_feed``
      - 5,602
-     - 798
+     - 802
      - 0.42
-     - 112.0
-     - 22.3
-     - 434.0
-     - 9.9
+     - 113.4
+     - 33.7
+     - 434.5
+     - 10.0
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_csr``
      - 12,731
      - 2,092
@@ -514,7 +524,7 @@ constraints are unchanged since.
      - 13.1
      - 0
      - 0
-     - 4f8d025
+     - 6c42b6b
    * - ``cuwb_fe_blank_dc``
      - 2,374
      - 309
@@ -525,40 +535,40 @@ constraints are unchanged since.
      - 13.0
      - 0
      - 0
-     - 4f8d025
+     - 6c42b6b
    * - ``cuwb_fe_align``
      - 1,709
-     - 281
-     - 0.45
-     - 775.7
-     - 13.6
-     - 1,038.1
-     - 3.8
+     - 292
+     - 0.47
+     - 774.9
+     - 31.2
+     - 1,036.6
+     - 15.6
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_fe_delay``
      - 997
-     - 277
+     - 295
      - 0.22
-     - 628.6
-     - 37.0
-     - 991.2
-     - 11.4
+     - 629.9
+     - 55.7
+     - 989.6
+     - 28.5
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_seg_comb_csa`` at COUNT 18 W 54 STAGES 2
      - 3,736
-     - 701
+     - 706
      - 0.46
-     - 1,025.2
-     - 24.1
-     - 1,147.6
+     - 1,023.7
+     - 37.2
+     - 1,143.3
      - 12.1
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_seg_comb_pp_piece``
      - 26,095
      - 3,446
@@ -594,70 +604,70 @@ constraints are unchanged since.
      - 1011432
    * - ``cuwb_acq_qual``
      - 6,012
-     - 886
-     - 0.42
-     - 573.4
-     - 27.9
-     - 946.8
-     - 5.4
+     - 905
+     - 0.43
+     - 574.4
+     - 44.4
+     - 947.7
+     - 9.1
      - 0
      - 0
-     - 1011432
+     - 1805c81
    * - ``cuwb_acq_corr`` at LANES 4
      - 5,647
-     - 794
+     - 801
      - 0.44
-     - 164.4
-     - 24.3
-     - 457.8
-     - 3.9
+     - 163.0
+     - 43.3
+     - 457.5
+     - 7.0
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_acq_pow``
      - 3,540
-     - 624
-     - 0.43
-     - 638.7
-     - 26.1
-     - 974.1
-     - 9.6
+     - 660
+     - 0.45
+     - 616.7
+     - 46.8
+     - 964.3
+     - 10.8
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_acq_strong`` at COUNT 2
      - 3,102
-     - 468
+     - 471
      - 0.44
-     - 312.0
-     - 14.0
-     - 517.3
-     - 15.4
+     - 307.5
+     - 32.9
+     - 517.9
+     - 15.3
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_acq_ctl``
      - 1,579
-     - 272
-     - 0.46
-     - 558.2
-     - 15.1
-     - 636.8
-     - 2.9
+     - 288
+     - 0.49
+     - 559.2
+     - 28.8
+     - 637.3
+     - 12.5
      - 0
      - 0
-     - 1011432
+     - 6c42b6b
    * - ``cuwb_sfd``
-     - 62,030
-     - 8,814
+     - 62,194
+     - 8,832
      - 0.43
-     - **-35.7**
-     - 60.8
-     - 693.1
-     - 17.2
+     - **-0.1**
+     - 59.5
+     - 710.6
+     - 18.8
      - 0
      - 0
-     - 05dab07
+     - 1805c81
    * - ``cuwb_acq_nco``
      - 18,637
      - 2,555
@@ -736,16 +746,16 @@ constraints are unchanged since.
      - 0
      - b878aab
    * - ``cuwb_fp`` at SPAN 32 BINS 16
-     - 44,878
-     - 5,960
+     - 44,898
+     - 6,001
      - 0.43
-     - **-16.2**
-     - 73.5
-     - 694.5
-     - 24.7
+     - 95.4
+     - 72.8
+     - 740.9
+     - 23.5
      - 0
      - 0
-     - 1efbffe
+     - 6c42b6b
    * - ``cuwb_sts_corr`` at LANES 4
      - 34,745
      - 4,908
@@ -756,37 +766,30 @@ constraints are unchanged since.
      - 21.8
      - 0
      - 0
-     - 8f7c523
+     - 6c42b6b
 
-Every row in the table routes with no DRC violation and no unrouted net, and
-every row except ``cuwb_sfd`` and ``cuwb_fp`` meets setup and hold at both
-corners. The rows of 1011432 were repaired with
-the earlier hold margin of 10 ps, and their smallest margins are BC hold at
-output ports: 2.9 ps in ``cuwb_acq_ctl``, 3.8 ps in ``cuwb_fe_align`` and
-3.9 ps in ``cuwb_acq_corr``. With that margin ``cuwb_fe_blank_dc`` and
-``cuwb_fe_nco`` missed BC hold at an output port by 1.0 ps (``o_s0_im[3]``)
-and 0.8 ps (``o_cos0[4]``), although global routing had repaired both ports
-to 10 ps. Their rows above are second runs with the margin of 25 ps.
+Every row in the table routes with no DRC violation and no unrouted net.
+The rows of 1011432 were repaired with the earlier hold margin of 10 ps.
 ``cuwb_csr`` is laid out on the RTL that ends an APB access left open by a
 reset.
 
-``cuwb_sfd`` misses setup at WC by 35.7 ps on the path from the input port
-``i_acq_evt`` to ``u_match.f1_down_r``. The port delay leaves the input at
-744 ps, hold repair at the fast corner has put about 20 buffers (550 ps at
-WC) on that input, and a 24-bit ripple add follows it in the same cycle.
-Registering the event inside the unit before the add would remove the path
-and is not done.
+``cuwb_fp`` meets setup at WC by 95.4 ps. On 08ed13a it missed by 16.2 ps
+from the input port ``i_cfg`` (``STS_OFFSET``) through hold buffers and a
+26-bit subtract to ``ts_offset_r``; both operands of that subtract are now
+registered.
 
-``cuwb_fp`` misses setup at WC by 16.2 ps on the path from the input port
-``i_cfg`` (``STS_OFFSET``) through the subtract of the timestamp base to
-``ts_offset_r``, for the same reason: the port delay of 744 ps, hold buffers
-on the input and a 26-bit ripple subtract in one cycle. The window base,
-whose port led the worst path of the run before (13.4 ps short), is
-registered in front of that subtract. Registering the configuration there
-as well would remove the path and is not done.
+``cuwb_sfd`` misses setup at WC by 0.1 ps on an internal path to
+``u_match.d6_te_lo_r[19]``, and is the only row of the table that fails. On
+05dab07 it missed by 35.7 ps from ``i_acq_evt`` through hold buffers into
+the frequency-step subtract, whose increment is now registered first. The
+run after that change (6c42b6b) missed by 31.9 ps from ``i_smp`` through
+twelve hold buffers and the 24-bit carry chain of the despreader's
+chip-index compare to ``u_despread.in_r``; the compare is now two 12-bit
+halves side by side, equal by a SAT proof of the two expressions. The row
+above is the run after that change, the second of this revision; a third
+was not made.
 
-``make pnr-report`` fails on this revision, because ``cuwb_sfd`` and
-``cuwb_fp`` miss setup and because the work folders of the rows laid out on
-earlier revisions are not kept. The detailed route of ``cuwb_sts_corr`` was
-stopped by the operating system twice at about 9 GB, when routes ran beside
-it on the machine, and passed on its third run.
+``make pnr-report`` fails on this revision, because ``cuwb_sfd`` misses
+setup and because 12 rows were laid out only on earlier revisions. The
+detailed routes of ``cuwb_sfd`` and ``cuwb_fp`` were stopped by the
+operating system once when they ran side by side.

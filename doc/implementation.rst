@@ -195,9 +195,9 @@ architecture chapter.
 Units past 40,000 cells are laid out at reduced sizes, which are parameters
 of each unit's top module set by ``PNR_PARAMS_<unit>`` in ``syn/config.mk``.
 ``make pnr`` applies them, and ``make synth SYN_DESIGN=<unit> SYN_REDUCED=1``
-synthesizes a unit at the same sizes. ``cuwb_acq`` stays above the 60,000
-cells that take 18 GB to route here even at its layout sizes (65,784 cells
-on an earlier revision), because the rest of it is fixed-width arithmetic
+synthesizes a unit at the same sizes. ``cuwb_acq`` stays at 66,011 cells
+even at its layout sizes, more than ``cuwb_sfd`` (61,751 cells), whose
+detailed route alone peaked at 20.8 GB on this machine of 24 GB, because the rest of it is fixed-width arithmetic
 that no size reaches (the alias products and angles, the two ratio tests,
 the qualification, the power and the inner product). ``cuwb_fe`` and
 ``cuwb_seg_comb`` have no layout sizes for the same reason. These three

@@ -292,18 +292,16 @@ change would come after the layout and the sign-off of ``cuwb_sts_corr`` on
 this revision.
 
 ``make pnr-report`` fails on this revision. ``cuwb_sfd`` routes with no DRC
-violation but misses setup at WC by 35.7 ps on the path from the input port
-``i_acq_evt`` through about 20 hold buffers into a 24-bit add that ends in
-``u_match.f1_down_r``. ``cuwb_fp`` routes with no DRC violation but misses
-setup at WC by 16.2 ps on the path from the input port ``i_cfg``
-(``STS_OFFSET``) through hold buffers into the 26-bit subtract that ends in
-``ts_offset_r``. Its run before, without the register on the window base,
-missed by 13.4 ps on the path from ``i_feed_evt``. Both units would close by
-registering the port before the arithmetic, which is not done after two
-layout runs of ``cuwb_fp``. The work folders of the 25 rows laid out before
-this revision are not kept, so the report lists them as missing, although their
-RTL and constraints are unchanged (section Layout runs of the architecture
-chapter). The stale check of the report has no committed test, because tests
+violation but misses setup at WC by 0.1 ps on the internal path to
+``u_match.d6_te_lo_r[19]``, after two repairs of port paths on this
+revision (35.7 ps and then 31.9 ps before them; section Layout runs of the
+architecture chapter). ``cuwb_fp`` now meets setup at WC by 95.4 ps. Twelve
+rows (``cuwb_csr`` and eleven pieces) were not laid out again on this
+revision, because the routes of ``cuwb_sfd`` and ``cuwb_fp`` take most of
+the machine's memory and time; their work folders from earlier revisions
+with the same sources are not kept, so the report lists them as missing.
+``make synth`` and the gate-level runs were not repeated after the RTL
+changes of this revision. The stale check of the report has no committed test, because tests
 of the build scripts are outside the project. A run on a made-up row whose
 recorded ``syn/config.mk`` blob differed from the checked-out one reported
 the row as current before the check compared every source and as stale
@@ -313,6 +311,18 @@ The layout pieces of ``cuwb_acq``, ``cuwb_fe`` and ``cuwb_seg_comb`` leave
 out the wires between pieces and the cells of each unit's own module, so no
 layout shows one of these units meeting timing whole. The whole-block
 synthesis times the paths between units and pieces only before placement.
+Whole layouts of the three units (``cuwb_fe`` 65,066 cells, ``cuwb_seg_comb``
+71,590, ``cuwb_acq`` 66,011 at its layout sizes) were started and stopped
+after clock-tree synthesis, because the detailed route of ``cuwb_sfd``
+(61,751 cells) peaked at 20.8 GB in its own process, and a larger unit
+would not fit beside anything
+else on the 24 GB machine that the flow runs on here. After clock-tree
+synthesis the flow's own report gave a worst setup slack of 124.2 ps,
+3.7 ps and 6.2 ps, with estimated wires and the constraints that the flow
+writes, not those of ``make pnr-report``. Their cells outside
+every piece are 411 in ``cuwb_fe``, five in ``cuwb_acq`` and about 19,000
+in ``cuwb_seg_comb`` (section Front end and combiner pieces of the
+architecture chapter).
 
 ``make gls-top`` runs one case, ``los_l31_d4_seg1`` with seed 1. One fault
 has been planted at gate level, the D input of bit 3 of the first-path

@@ -68,8 +68,9 @@ over seeds, `make test-systime` runs through the first change of
 `make gls-reset` and `make gls-top` simulate the netlist. `make pnr` lays out
 the whole block as 26 rows (`cuwb_sts_feed`, `cuwb_csr` and `cuwb_sfd` whole,
 `cuwb_sts_corr` and `cuwb_fp` at their layout sizes, and the 21 pieces of
-`cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb`), and `make pnr-report` fails on a
-missing, unclean or stale row. The tools are
+`cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb`), one row at a time because the
+route of `cuwb_sfd` takes about 21 GB, and `make pnr-report` fails on a
+missing, unclean or stale row or an unconstrained endpoint. The tools are
 Verilator 5.052 with `z3`, slang, Yosys with `read_slang`, SymbiYosys with
 yices and bitwuzla, `eqy`, the OpenROAD flow, Icarus Verilog, g++ and Python
 3 with NumPy.
@@ -98,10 +99,10 @@ the RTL on every top-level case.
 | Coverage | lines 1,088 of 1,203 (90.44%), branches 1,402 of 1,418 (98.87%), 42 of 42 cover points | 90% lines and branches, every cover point | `make coverage` |
 | Proofs | 13 proved, 0 failed: polarity order, lane accumulator range, return to idle of every unit, system time, counters, chip index and net slip (k-induction, depth stated in `doc/verification.rst`); the combiner sums proved by name only | every property proved | `make formal` |
 | Mutation check | 33 of 36 rows killed, m17 proved equivalent by `eqy`, m13 and m14 waived | every row killed or proved, at most two waived | `make mutants` |
-| Synthesis | whole block at full size, 1,111,365 cells, setup met at WC (+370.8 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
-| Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of `make synth` | pass | `make gls-reset`, `make gls-top` |
-| Layout | 24 of the 26 rows of the block routed with no DRC violation and timed clean against `syn/constraint.sdc` at both corners: `cuwb_sts_corr`, `cuwb_fe_nbi_det` and `cuwb_fe_nbi_cancel` on the RTL of this revision, 5 pieces on the revision before them and 16 rows on earlier revisions with the same RTL and constraints; `cuwb_fp` laid out on this revision and `cuwb_sfd` route clean but miss WC setup by 16.2 ps and 35.7 ps (**miss**) | every row clean | `make pnr`, `make pnr-report` |
-| CI time | 1,320 s of steps on 8 cores of a clean clone with an empty HOME, with a layout and synthesis running beside it (lint and elab 12 s, test 667 s, coverage 103 s, formal 35 s, mutants 503 s); 2,490 s on 2 cores pinned with `taskset` (lint and elab 11 s, test 1,071 s, coverage 177 s, formal 63 s, mutants 1,168 s) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
+| Synthesis | whole block at full size on 08ed13a, before the three layout repairs of `cuwb_fp` and `cuwb_sfd`, and not run again after them: 1,111,365 cells, setup met at WC (+370.8 ps) and BC (+927.4 ps) before placement; hold at output ports and macro inputs left to the layout | setup met | `make synth` |
+| Gate level | `make gls-reset` 425 checks and `make gls-top` 1,063 checks against the model pass on the netlist of `make synth` at 08ed13a, not run again after the layout repairs | pass | `make gls-reset`, `make gls-top` |
+| Layout | on this revision 14 of the 26 rows routed with no DRC violation and timed against `syn/constraint.sdc` at both corners, constraint check included: `cuwb_fp` clean (WC setup +95.4 ps), 12 more rows clean, and `cuwb_sfd` short of WC setup by 0.1 ps (**miss**); the other 12 rows clean on earlier revisions with the same sources, not laid out again | every row clean | `make pnr`, `make pnr-report` |
+| CI time | 4,209 s of steps on 2 cores pinned with `taskset`, on a clean clone with an empty HOME, with two layouts of six threads running beside it (lint and elab 26 s, test 1,551 s, coverage 232 s, formal 111 s, mutants 2,288 s); not run on 8 cores on this revision (1,320 s on 08ed13a) | 30 minutes on 8 cores, inside 2 hours on 2 | `.ci/run` |
 
 ## Known issues
 
@@ -149,11 +150,10 @@ gives the detail of each entry.
 - The random packets never change the `SFD_LOSS` fields, and no cover point samples the `PRE_LOSS` event.
 - Three adds and two compares exceed the pipelining rule of one 24-bit add per stage (DC accumulator, preamble CIR add, SFD sample-index adds, acquisition peak compare, first-path block-end compare), because they were not split.
 - `cuwb_sts_corr_blank` repeats the tap decode and the hold of `cuwb_sts_corr_energy`, because joining them would change a unit that is laid out and signed off on this revision.
-- `make pnr-report` over the whole block fails, because the work folders of the 25 rows laid out before this revision are not kept.
+- `make pnr-report` over the whole block fails, because `cuwb_sfd` misses by 0.1 ps and 12 rows were not laid out again on this revision; `make synth` and the gate-level runs were not repeated after its RTL changes.
 - The stale check of `make pnr-report` has no committed test, because tests of the build scripts are outside the project; a run on a made-up row showed it.
-- `cuwb_sfd` routes with no DRC violation but misses WC setup by 35.7 ps from `i_acq_evt` to `u_match.f1_down_r`, because hold buffers on that input and a 24-bit add share one cycle.
-- `cuwb_fp` routes with no DRC violation but misses WC setup by 16.2 ps from `i_cfg` (`STS_OFFSET`) to `ts_offset_r` (13.4 ps from `i_feed_evt` at ca84ea1, before the window base was registered), because hold buffers on that input and a 26-bit subtract share one cycle; two layout runs were made.
-- The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces, so no layout shows these units whole.
+- `cuwb_sfd` routes with no DRC violation but misses WC setup by 0.1 ps to `u_match.d6_te_lo_r[19]`, after the two port paths that missed by 35.7 and 31.9 ps were repaired; a third run was not made.
+- The layout pieces of `cuwb_acq`, `cuwb_fe` and `cuwb_seg_comb` leave out the wires between pieces and about 19,000 cells of `cuwb_seg_comb`, so no layout shows these units whole; a whole layout of one of them (65,066 to 71,590 cells) needs more memory than the 24 GB machine has beside anything else.
 - `make gls-top` runs one case, and with `GLS_UNITS=1` the gate-level targets have not run on this revision's unit netlists.
 - Icarus gives a wrong `$isunknown` on a concatenation, so the gate-level testbenches test for X with a reduction XOR.
 - Release 1.0 is not declared, because layout, use case 1 at 0 and 40 ppm, use case 2 at 40 ppm and against early energy in the STS alone, and three top-level cases fail.
