@@ -196,12 +196,12 @@ Units past 40,000 cells are laid out at reduced sizes, which are parameters
 of each unit's top module set by ``PNR_PARAMS_<unit>`` in ``syn/config.mk``.
 ``make pnr`` applies them, and ``make synth SYN_DESIGN=<unit> SYN_REDUCED=1``
 synthesizes a unit at the same sizes. ``cuwb_acq`` stays at 66,011 cells
-even at its layout sizes, more than ``cuwb_sfd`` (61,751 cells), whose
-detailed route alone peaked at 20.8 GB on this machine of 24 GB, because the rest of it is fixed-width arithmetic
+even at its layout sizes, because the rest of it is fixed-width arithmetic
 that no size reaches (the alias products and angles, the two ratio tests,
 the qualification, the power and the inner product). ``cuwb_fe`` and
-``cuwb_seg_comb`` have no layout sizes for the same reason. These three
-units are laid out as pieces instead, each piece one of their submodules
+``cuwb_seg_comb`` have no layout sizes for the same reason. The three are
+larger than ``cuwb_sfd`` (61,751 cells), whose detailed route alone peaked
+at 20.8 GB on this machine of 24 GB, so they are laid out as pieces instead, each piece one of their submodules
 with the parameters that its parent passes to it (``PNR_PIECES`` in
 ``syn/config.mk``, section Layout pieces of the architecture chapter and of
 the acquisition chapter). The pieces leave out the wires between them, so a

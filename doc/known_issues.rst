@@ -315,8 +315,8 @@ Whole layouts of the three units (``cuwb_fe`` 65,066 cells, ``cuwb_seg_comb``
 71,590, ``cuwb_acq`` 66,011 at its layout sizes) were started and stopped
 after clock-tree synthesis, because the detailed route of ``cuwb_sfd``
 (61,751 cells) peaked at 20.8 GB in its own process, and a larger unit
-would not fit beside anything
-else on the 24 GB machine that the flow runs on here. After clock-tree
+would not fit beside anything else on the 24 GB machine that the flow runs
+on here. After clock-tree
 synthesis the flow's own report gave a worst setup slack of 124.2 ps,
 3.7 ps and 6.2 ps, with estimated wires and the constraints that the flow
 writes, not those of ``make pnr-report``. Their cells outside
